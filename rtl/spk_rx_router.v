@@ -153,10 +153,6 @@ module spk_rx_router #(
         ((number == 8'd0) || (cfg_vf_en && ({8'd0, number} <= cfg_num_vfs)));
   endfunction
 
-  function automatic [10:0] mps_dw(input [2:0] code);
-    mps_dw = (code == 3'd0) ? 11'd32 : 11'd64;
-  endfunction
-
   // ==========================================================================
   // Stage 1: write filter, routing ID, completion lookup, address offsets
   // ==========================================================================
@@ -261,10 +257,9 @@ module spk_rx_router #(
           (stream == {{(8 - STREAM_W) {1'b0}}, if_stream[cpl_index*STREAM_W+:STREAM_W]});
       wire cpl_prot = (cpl_state == `SPK_IF_UNLOCKED && !pfx) || (cpl_locked && cpl_on_stream);
       wire [10:0] cpl_len = (length == 10'd0) ? 11'd1024 : {1'b0, length};
-      wire cpl_mps = !hdr[`SPK_HDR_DATA] || (cpl_len <= mps_dw(cfg_mps[cpl_index*3+:3]));
       assign lookup_go[g] = is_cpl && !bad && requester_id[15:8] == cfg_bus &&
           ({24'd0, cpl_func} < FUNC_N) && ({24'd0, tag} < TAG_N) && !if_fence[cpl_index] &&
-          !cpl_forward && cpl_prot && cpl_mps;
+          !cpl_forward && cpl_prot;
 
       // Port fields of this segment
       wire [10:0] cpl_len_field = hdr[`SPK_HDR_DATA] ? cpl_len : 11'd0;
