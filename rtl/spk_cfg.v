@@ -231,6 +231,8 @@ module spk_cfg #(
   reg  [         31:0] cpl_data_reg;
 
   reg                  flr_evt_reg;
+  reg                  error_reset_pend_reg;
+  reg  [   FUNC_W-1:0] error_reset_func_reg;
   reg                  srd_done_reg;
   reg  [         31:0] srd_data_reg;
 
@@ -249,11 +251,12 @@ module spk_cfg #(
 
   wire                 idle = eng_reg == E_IDLE;
   wire                 engine_open = idle && !sweep_pend_reg && !link_reset;
-  wire                 flr_open = engine_open;
-  wire                 snap_open = engine_open && !flr_reset_valid;
+  wire                 flr_open = engine_open && !error_reset_pend_reg;
+  wire                 snap_open = flr_open && !flr_reset_valid;
   wire                 srd_open = snap_open && !snap_req_valid && !srd_done_reg;
   wire                 req_open = srd_open && !snap_rd_valid;
-  wire                 flr_take = flr_open && flr_reset_valid;
+  wire                 reset_take = engine_open && (error_reset_pend_reg || flr_reset_valid);
+  wire [   FUNC_W-1:0] reset_func = error_reset_pend_reg ? error_reset_func_reg : flr_reset_func;
   wire                 snap_take = snap_open && snap_req_valid;
   wire                 srd_take = srd_open && snap_rd_valid;
   wire                 req_take = req_open && cfg_req_valid;
@@ -362,6 +365,7 @@ module spk_cfg #(
   wire        vfe_clear = apply && sel_pf && govern_open && op_reg_reg == R_SRIOV_CTRL &&
       op_be_reg[0] && vf_en_reg && !op_data_reg[0];
   wire flr_write = apply && op_reg_reg == R_DEVCTL && op_be_reg[1] && op_data_reg[15];
+  wire flr_in_error = flr_write && sel_state == `SPK_IF_ERROR;
 
   // Raised in the cycle the VFs are reset, so tdi moves locked VFs to ERROR
   // on the same edge
@@ -467,33 +471,34 @@ module spk_cfg #(
   integer f;
   always @(posedge clk) begin
     if (rst || link_reset) begin
-      eng_reg           <= E_IDLE;
-      sweep_pend_reg    <= 1'b1;
-      sweep_keep_reg    <= !rst && (sweep_keep_reg || !sweep_pend_reg);
-      sweep_idx_reg     <= {FUNC_W{1'b0}};
-      sweep_hi_reg      <= {FUNC_W{1'b1}};
-      cpl_hdr_pend_reg  <= 1'b0;
-      cpl_data_pend_reg <= 1'b0;
-      flr_evt_reg       <= 1'b0;
-      srd_done_reg      <= 1'b0;
-      bus_reg           <= 8'd0;
-      pf_mem_en_reg     <= 1'b0;
-      pf_cmd_misc_reg   <= 3'd0;
-      pf_cache_reg      <= 8'd0;
-      pf_intline_reg    <= 8'd0;
-      pf_bar_reg        <= 64'd0;
-      pf_lnkctl_reg     <= 16'd0;
-      vf_en_reg         <= 1'b0;
-      vf_mse_reg        <= 1'b0;
-      ari_reg           <= 1'b0;
-      num_vfs_reg       <= 16'd0;
-      page_reg          <= 11'd1;
-      vf_bar_reg        <= 64'd0;
-      bm_reg            <= {FUNC_N{1'b0}};
-      dc_reg            <= {FUNC_N{DEVCTL_DEFAULT}};
-      dc2_reg           <= {FUNC_N * 5{1'b0}};
-      msix_en_reg       <= {FUNC_N{1'b0}};
-      msix_mask_reg     <= {FUNC_N{1'b0}};
+      eng_reg              <= E_IDLE;
+      sweep_pend_reg       <= 1'b1;
+      sweep_keep_reg       <= !rst && (sweep_keep_reg || !sweep_pend_reg);
+      sweep_idx_reg        <= {FUNC_W{1'b0}};
+      sweep_hi_reg         <= {FUNC_W{1'b1}};
+      cpl_hdr_pend_reg     <= 1'b0;
+      cpl_data_pend_reg    <= 1'b0;
+      flr_evt_reg          <= 1'b0;
+      error_reset_pend_reg <= 1'b0;
+      srd_done_reg         <= 1'b0;
+      bus_reg              <= 8'd0;
+      pf_mem_en_reg        <= 1'b0;
+      pf_cmd_misc_reg      <= 3'd0;
+      pf_cache_reg         <= 8'd0;
+      pf_intline_reg       <= 8'd0;
+      pf_bar_reg           <= 64'd0;
+      pf_lnkctl_reg        <= 16'd0;
+      vf_en_reg            <= 1'b0;
+      vf_mse_reg           <= 1'b0;
+      ari_reg              <= 1'b0;
+      num_vfs_reg          <= 16'd0;
+      page_reg             <= 11'd1;
+      vf_bar_reg           <= 64'd0;
+      bm_reg               <= {FUNC_N{1'b0}};
+      dc_reg               <= {FUNC_N{DEVCTL_DEFAULT}};
+      dc2_reg              <= {FUNC_N * 5{1'b0}};
+      msix_en_reg          <= {FUNC_N{1'b0}};
+      msix_mask_reg        <= {FUNC_N{1'b0}};
     end else begin
       flr_evt_reg  <= 1'b0;
       srd_done_reg <= 1'b0;
@@ -502,9 +507,10 @@ module spk_cfg #(
         E_IDLE: begin
           if (sweep_pend_reg) begin
             eng_reg <= sweep_keep_reg ? E_SWEEP_RD : E_SWEEP_WR;
-          end else if (flr_take) begin
+          end else if (reset_take) begin
             // FLR resets the function, and a PF FLR also clears VF Enable
-            if (flr_reset_func == {FUNC_W{1'b0}}) begin
+            error_reset_pend_reg <= 1'b0;
+            if (reset_func == {FUNC_W{1'b0}}) begin
               pf_mem_en_reg   <= 1'b0;
               pf_cmd_misc_reg <= 3'd0;
               pf_cache_reg    <= 8'd0;
@@ -525,13 +531,13 @@ module spk_cfg #(
               sweep_idx_reg   <= {FUNC_W{1'b0}};
               sweep_hi_reg    <= {FUNC_W{1'b1}};
             end else begin
-              bm_reg[flr_reset_func]          <= 1'b0;
-              dc_reg[flr_reset_func*DCW+:DCW] <= DEVCTL_DEFAULT;
-              dc2_reg[flr_reset_func*5+:5]    <= 5'd0;
-              msix_en_reg[flr_reset_func]     <= 1'b0;
-              msix_mask_reg[flr_reset_func]   <= 1'b0;
-              sweep_idx_reg                   <= flr_reset_func;
-              sweep_hi_reg                    <= flr_reset_func;
+              bm_reg[reset_func]          <= 1'b0;
+              dc_reg[reset_func*DCW+:DCW] <= DEVCTL_DEFAULT;
+              dc2_reg[reset_func*5+:5]    <= 5'd0;
+              msix_en_reg[reset_func]     <= 1'b0;
+              msix_mask_reg[reset_func]   <= 1'b0;
+              sweep_idx_reg               <= reset_func;
+              sweep_hi_reg                <= reset_func;
             end
             sweep_keep_reg <= 1'b1;
             eng_reg        <= E_SWEEP_RD;
@@ -586,6 +592,13 @@ module spk_cfg #(
           // bus number of every Type 0 write that is not an error write
           if (capture) begin
             bus_reg <= op_bus_reg;
+          end
+
+          // Initiate FLR in ERROR resets the registers once the completion is out,
+          // and tdi keeps ERROR, the fence and the binding
+          if (flr_in_error) begin
+            error_reset_pend_reg <= 1'b1;
+            error_reset_func_reg <= op_func_reg;
           end
 
           if (apply) begin

@@ -139,7 +139,9 @@ module spk_cfg_filter #(
   // The reset value of the bus counts as captured
   wire bus_change = any_locked && wf_bus != bus;
   wire govern_error = govern_change && govern_locked;
-  wire own_error = locked && own_change;
+  // Initiate FLR to a function in ERROR resets its registers and raises nothing
+  wire flr_in_error = state == `SPK_IF_ERROR && wf_reg == R_DEVCTL && flr_write;
+  wire own_error = locked && own_change && !flr_in_error;
 
   always @(*) begin
     if (bus_change || govern_error || own_error) begin
