@@ -1165,7 +1165,8 @@ goes to ERROR with cause 2 and its fence acts. Written 1 to a function in
 CONFIG_UNLOCKED, it starts a function-level reset (section 11.3). Written 1 to
 a function in ERROR, it resets the function's configuration registers and
 leaves ERROR, the fence and the binding as they are, so the function still
-leaves ERROR only through UNLOCK and its scrub.
+leaves ERROR only through UNLOCK and its scrub. For the PF in ERROR the reset
+also clears VF Enable and resets every VF as described in section 7.3.
 
 7.3 Fields shared by several functions
 --------------------------------------
@@ -1203,7 +1204,12 @@ to ERROR with cause 5, whether or not the PF itself is locked. When the PF is
 unlocked its reset then clears VF Enable and so resets every VF (section
 4.7). While a PF reset is pending, LOCK of a VF ends with BAD_STATE, and when
 a PF reset or a VF Enable clear takes effect, every VF in CONFIG_LOCKED or RUN
-goes to ERROR with cause 5 in the same cycle. ``link_reset`` is covered in section 11.2.
+goes to ERROR with cause 5 in the same cycle. In that cycle the stream
+assignment of every VF ends, as on ``link_reset``, because a VF that is reset
+must not keep a stream. The VFs in ERROR keep ERROR and their fences, their
+queued completions leave clear as CA completions without data, and their
+queued requests are discarded. They return to CONFIG_UNLOCKED through UNLOCK.
+``link_reset`` is covered in section 11.2.
 
 8 Receive disposition
 =====================
@@ -1546,7 +1552,8 @@ then return to their reset values, an assigned stream is unassigned, and
 the fence is lowered. Until then configuration reads return the old values,
 and the fence refuses its memory requests and its DMA. Other functions are not affected, except that a reset of the
 PF clears VF Enable and so resets every VF, after sending every locked VF to
-ERROR. IF_STATUS shows the fence until the reset finishes.
+ERROR, and ends the stream assignment of every VF (section 7.3). IF_STATUS
+shows the fence until the reset finishes.
 
 11.4 First access after a reset
 -------------------------------

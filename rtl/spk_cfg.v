@@ -367,9 +367,10 @@ module spk_cfg #(
   wire flr_write = apply && op_reg_reg == R_DEVCTL && op_be_reg[1] && op_data_reg[15];
   wire flr_in_error = flr_write && sel_state == `SPK_IF_ERROR;
 
-  // Raised in the cycle the VFs are reset, so tdi moves locked VFs to ERROR
-  // on the same edge
+  // Raised in the cycle the VFs are reset by a VF Enable clear or a PF reset,
+  // so tdi moves locked VFs to ERROR and ends their assignments on the same edge
   wire vfe_clear_now = eng_reg == E_REQ_EX && !rst && !link_reset && vfe_clear;
+  wire pf_reset_now = reset_take && reset_func == {FUNC_W{1'b0}} && !rst;
 
   // --------------------------------------------------------------------------
   // Completion header, wire byte order
@@ -802,7 +803,7 @@ module spk_cfg #(
   assign cfg_cpl_tx_data_last  = 1'b1;
   assign flr_evt_valid         = flr_evt_reg;
   assign flr_evt_func          = op_func_reg;
-  assign vfe_clear_evt         = vfe_clear_now;
+  assign vfe_clear_evt         = vfe_clear_now || pf_reset_now;
   assign snap_rd_done          = srd_done_reg;
   assign snap_rd_data          = srd_data_reg;
   assign cfg_bus               = bus_reg;

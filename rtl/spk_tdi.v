@@ -529,8 +529,9 @@ module spk_tdi #(
         flr_pend_next[f] = 1'b0;
       end
 
-      // Link reset tears down every stream, so every binding ends
-      if (link_reset) begin
+      // Link reset tears down every stream, so every binding ends. Resetting
+      // the VFs ends their assignments, and those sent to ERROR keep the fence.
+      if (link_reset || (f != 0 && (vfe_clear_evt || pf_flr_done))) begin
         bound_next[f] = 1'b0;
       end
 

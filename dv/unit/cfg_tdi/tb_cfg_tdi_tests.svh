@@ -472,8 +472,9 @@ task automatic test_flr();
   expect_read(4, R_DEVCTL2, 32'hFFFF_FFFF, 32'h0, "Device Control 2 after FLR in ERROR");
   expect_read(4, R_VSEC_GEN, 32'h0000_FFFF, 32'h1, "lock generation kept by FLR in ERROR");
 
-  // PF FLR with a locked VF
+  // PF FLR with a locked VF and an assigned unlocked VF
   bind_lock(5, 0);
+  cmd(OP_BIND, 6, 0, 0, ST_OK, "BIND 6 before the PF reset");
   expect_write(0, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "PF Initiate FLR");
   wait_cycles(2);
   check(state_of(5) == IF_ERROR && cause_of(5) == CAUSE_PF, "PF FLR sends locked VF to ERROR");
@@ -482,8 +483,27 @@ task automatic test_flr();
   check(!if_fence[0] && !cfg_vf_en && cfg_pf_bar0 == 64'd0 && !cfg_bm_en[1] && cfg_num_vfs == 16'd0,
         "PF FLR resets PF, SR-IOV and VFs");
   expect_read(1, R_VSEC_GEN, 32'h0000_FFFF, 32'h2, "lock generation kept across FLR");
+  check(state_of(5) == IF_ERROR && if_fence[5] && !u_tdi.bound_reg[5] && !u_tdi.bound_reg[6],
+        "PF reset ends the VFs' assignments, ERROR and fence kept");
   cmd(OP_UNLOCK, 4, 0, 0, ST_OK, "UNLOCK 4");
   cmd(OP_UNLOCK, 5, 0, 0, ST_OK, "UNLOCK 5");
+
+  // PF in ERROR: its reset of the registers still resets the VFs
+  expect_write(0, R_BAR0, 4'hF, 32'hC000_0000, ALLOW, "PF BAR0 before lock");
+  bind_lock(0, 0);
+  bind_lock(7, 0);
+  cmd(OP_BIND, 6, 0, 0, ST_OK, "BIND 6 before the PF reset in ERROR");
+  cmd(OP_FAIL, 0, 0, 0, ST_OK, "FAIL 0");
+  expect_write(0, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "PF Initiate FLR in ERROR");
+  wait_cycles(FUNC_N * 2 + 40);
+  check(state_of(7) == IF_ERROR && cause_of(7) == CAUSE_PF && if_fence[7] && !u_tdi.bound_reg[7] &&
+            !u_tdi.bound_reg[6],
+        "PF reset in ERROR: locked VF to ERROR, VF assignments end");
+  check(state_of(0) == IF_ERROR && cause_of(0) == CAUSE_FW && if_fence[0] && if_bound[0],
+        "PF keeps ERROR, fence and binding");
+  check(cfg_pf_bar0 == 64'd0 && !cfg_vf_en, "PF reset in ERROR resets PF and SR-IOV registers");
+  cmd(OP_UNLOCK, 7, 0, 0, ST_OK, "UNLOCK 7");
+  cmd(OP_UNLOCK, 0, 0, 0, ST_OK, "UNLOCK 0");
 endtask
 
 // --------------------------------------------------------------------------

@@ -140,7 +140,9 @@ integration.
 - A request whose first beat was offered at `m_tx` before the fence can still
   be taken after the 8-cycle limit while the controller holds ready low,
   because a held beat never changes.
-- A PF reset or a VF Enable clear does not unassign the VFs' streams.
+- The reference model keeps the VFs' stream assignments when a PF reset or a
+  VF Enable clear takes effect, while the specification (section 7.3) and the
+  RTL end them, so the top-level tests disagree on IF_STATUS of such a VF.
 - Coverage is not measured yet, and the proofs are not part of continuous
   integration.
 - `make pnr` does not exist yet. Synthesis of the whole `spk_top` has only run
