@@ -691,6 +691,86 @@ task automatic test_pf_reset_lock();
 endtask
 
 // --------------------------------------------------------------------------
+// Refusal of new requests while LOCK, STOP or UNLOCK waits
+// --------------------------------------------------------------------------
+// Every cycle of the wait must show the blocks of the waiting function and
+// of no other, so the router and the DMA unit refuse its new requests.
+task automatic check_wait_blocks(input int f, input int other, input int cycles,
+                                 input bit fenced, input string what);
+  int bad = 0;
+  for (int n = 0; n < cycles; n++) begin
+    @(negedge clk);
+    if (!(if_rx_block[f] && if_dma_block[f] && if_wait[f] && if_fence[f] == fenced &&
+          !if_rx_block[other] && !if_dma_block[other] && !if_wait[other]))
+      bad++;
+  end
+  check(bad == 0, $sformatf("%s: blocks of f%0d alone in every cycle, %0d cycles wrong", what,
+                            f, bad));
+endtask
+
+task automatic test_wait_refusal();
+  int settle;
+  stream_on(0);
+  cmd(OP_BIND, 2, 0, 0, ST_OK, "BIND 2 0 for the refusal case");
+
+  // LOCK: blocks from the cycle after the command starts
+  dma_busy[2] = 1'b1;
+  cmd_issue(OP_LOCK, 2, 0, 0);
+  wait_cycles(2);
+  check_wait_blocks(2, 3, 20, 1'b0, "LOCK waiting");
+  apb_read(16'h0808, rd);
+  check(rd[13] && rd[1:0] == UNLOCKED, "IF_STATUS shows the LOCK wait");
+
+  // a request still in the router holds LOCK with the blocks up
+  dma_busy[2] = 1'b0;
+  rx_busy[2]  = 1'b1;
+  check_wait_blocks(2, 3, 10, 1'b0, "LOCK waiting on the router");
+  check(state_of(2) == UNLOCKED && cmd_busy, "LOCK holds while a request is in the router");
+
+  // a request taken just before the block raises busy late and restarts the count
+  rx_busy[2] = 1'b0;
+  @(negedge clk);
+  rx_busy[2] = 1'b1;
+  @(negedge clk);
+  rx_busy[2] = 1'b0;
+  settle = 0;
+  while (state_of(2) == UNLOCKED && settle < 20) begin
+    @(negedge clk);
+    settle++;
+  end
+  check(settle >= 3, $sformatf("LOCK %0d cycles after a late busy pulse, at least 3", settle));
+  cmd_wait(st);
+  check(st == ST_OK && state_of(2) == LOCKED, "LOCK 2 after the late request");
+  check(!if_rx_block[2] && if_dma_block[2] && !if_wait[2], "receive block drops with the LOCK");
+
+  // STOP from RUN: fence and blocks while the queue drains
+  cmd(OP_START, 2, 0, 0, ST_OK, "START 2");
+  check(!if_rx_block[2] && !if_dma_block[2], "RUN takes requests");
+  txq_busy[2] = 1'b1;
+  cmd_issue(OP_STOP, 2, 0, 0);
+  wait_cycles(2);
+  check_wait_blocks(2, 3, 20, 1'b1, "STOP waiting");
+  txq_busy[2] = 1'b0;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(2) == UNLOCKED, "STOP 2 ends unlocked");
+  check(!if_rx_block[2] && !if_dma_block[2] && !if_wait[2] && !if_fence[2],
+        "blocks drop with the return to CONFIG_UNLOCKED");
+
+  // UNLOCK from ERROR: blocks while an orphaned tag drains
+  bind_lock(2, 0);
+  cmd(OP_FAIL, 2, 0, 0, ST_OK, "FAIL 2");
+  dma_busy[2] = 1'b1;
+  cmd_issue(OP_UNLOCK, 2, 0, 0);
+  wait_cycles(2);
+  check_wait_blocks(2, 3, 20, 1'b1, "UNLOCK waiting");
+  dma_busy[2] = 1'b0;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(2) == UNLOCKED && !if_rx_block[2] && !if_dma_block[2],
+        "UNLOCK 2 from ERROR ends with the blocks down");
+  cmd(OP_STREAM_OFF, 0, 0, 0, ST_OK, "STREAM_OFF after the refusal case");
+endtask
+
+// --------------------------------------------------------------------------
 // APB map, key load and interrupt
 // --------------------------------------------------------------------------
 task automatic test_apb();
@@ -795,6 +875,7 @@ initial begin
   test_bus_after_link_reset();
   test_stale_decision();
   test_pf_reset_lock();
+  test_wait_refusal();
   test_apb();
   test_reset_midway();
   $display("RESULT: %s %0d passed, %0d failed", NAME, npass, nfail);
