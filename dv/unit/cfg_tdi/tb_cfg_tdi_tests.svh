@@ -455,13 +455,26 @@ task automatic test_flr();
   expect_read(3, R_DEVCTL2, 32'hFFFF_FFFF, 32'h0, "Device Control 2 after FLR");
 
   // locked VF: no FLR, ERROR
+  setup_function(4);
   bind_lock(4, 0);
   expect_write(4, R_DEVCTL, 4'h2, 32'h0000_A900, ERROR, "Initiate FLR on locked VF");
   wait_cycles(2);
   check(state_of(4) == IF_ERROR && cause_of(4) == CAUSE_LOCKED_WR, "locked VF FLR to ERROR");
+  check(cfg_bm_en[4] && cfg_msix_en[4], "locked VF FLR keeps the registers");
 
-  // PF FLR with a locked VF
+  // VF in ERROR: registers reset, ERROR, cause, fence and binding kept
+  expect_write(4, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "Initiate FLR on VF in ERROR");
+  wait_cycles(10);
+  check(state_of(4) == IF_ERROR && cause_of(4) == CAUSE_LOCKED_WR && if_fence[4] && if_bound[4],
+        "FLR in ERROR keeps ERROR, fence and binding");
+  check(!cfg_bm_en[4] && !cfg_msix_en[4], "FLR in ERROR resets the registers");
+  expect_read(4, R_DEVCTL, 32'h0000_FFFF, DEVCTL_DEFAULT, "Device Control after FLR in ERROR");
+  expect_read(4, R_DEVCTL2, 32'hFFFF_FFFF, 32'h0, "Device Control 2 after FLR in ERROR");
+  expect_read(4, R_VSEC_GEN, 32'h0000_FFFF, 32'h1, "lock generation kept by FLR in ERROR");
+
+  // PF FLR with a locked VF and an assigned unlocked VF
   bind_lock(5, 0);
+  cmd(OP_BIND, 6, 0, 0, ST_OK, "BIND 6 before the PF reset");
   expect_write(0, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "PF Initiate FLR");
   wait_cycles(2);
   check(state_of(5) == IF_ERROR && cause_of(5) == CAUSE_PF, "PF FLR sends locked VF to ERROR");
@@ -470,8 +483,27 @@ task automatic test_flr();
   check(!if_fence[0] && !cfg_vf_en && cfg_pf_bar0 == 64'd0 && !cfg_bm_en[1] && cfg_num_vfs == 16'd0,
         "PF FLR resets PF, SR-IOV and VFs");
   expect_read(1, R_VSEC_GEN, 32'h0000_FFFF, 32'h2, "lock generation kept across FLR");
+  check(state_of(5) == IF_ERROR && if_fence[5] && !u_tdi.bound_reg[5] && !u_tdi.bound_reg[6],
+        "PF reset ends the VFs' assignments, ERROR and fence kept");
   cmd(OP_UNLOCK, 4, 0, 0, ST_OK, "UNLOCK 4");
   cmd(OP_UNLOCK, 5, 0, 0, ST_OK, "UNLOCK 5");
+
+  // PF in ERROR: its reset of the registers still resets the VFs
+  expect_write(0, R_BAR0, 4'hF, 32'hC000_0000, ALLOW, "PF BAR0 before lock");
+  bind_lock(0, 0);
+  bind_lock(7, 0);
+  cmd(OP_BIND, 6, 0, 0, ST_OK, "BIND 6 before the PF reset in ERROR");
+  cmd(OP_FAIL, 0, 0, 0, ST_OK, "FAIL 0");
+  expect_write(0, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "PF Initiate FLR in ERROR");
+  wait_cycles(FUNC_N * 2 + 40);
+  check(state_of(7) == IF_ERROR && cause_of(7) == CAUSE_PF && if_fence[7] && !u_tdi.bound_reg[7] &&
+            !u_tdi.bound_reg[6],
+        "PF reset in ERROR: locked VF to ERROR, VF assignments end");
+  check(state_of(0) == IF_ERROR && cause_of(0) == CAUSE_FW && if_fence[0] && if_bound[0],
+        "PF keeps ERROR, fence and binding");
+  check(cfg_pf_bar0 == 64'd0 && !cfg_vf_en, "PF reset in ERROR resets PF and SR-IOV registers");
+  cmd(OP_UNLOCK, 7, 0, 0, ST_OK, "UNLOCK 7");
+  cmd(OP_UNLOCK, 0, 0, 0, ST_OK, "UNLOCK 0");
 endtask
 
 // --------------------------------------------------------------------------
@@ -659,6 +691,86 @@ task automatic test_pf_reset_lock();
 endtask
 
 // --------------------------------------------------------------------------
+// Refusal of new requests while LOCK, STOP or UNLOCK waits
+// --------------------------------------------------------------------------
+// Every cycle of the wait must show the blocks of the waiting function and
+// of no other, so the router and the DMA unit refuse its new requests.
+task automatic check_wait_blocks(input int f, input int other, input int cycles,
+                                 input bit fenced, input string what);
+  int bad = 0;
+  for (int n = 0; n < cycles; n++) begin
+    @(negedge clk);
+    if (!(if_rx_block[f] && if_dma_block[f] && if_wait[f] && if_fence[f] == fenced &&
+          !if_rx_block[other] && !if_dma_block[other] && !if_wait[other]))
+      bad++;
+  end
+  check(bad == 0, $sformatf("%s: blocks of f%0d alone in every cycle, %0d cycles wrong", what,
+                            f, bad));
+endtask
+
+task automatic test_wait_refusal();
+  int settle;
+  stream_on(0);
+  cmd(OP_BIND, 2, 0, 0, ST_OK, "BIND 2 0 for the refusal case");
+
+  // LOCK: blocks from the cycle after the command starts
+  dma_busy[2] = 1'b1;
+  cmd_issue(OP_LOCK, 2, 0, 0);
+  wait_cycles(2);
+  check_wait_blocks(2, 3, 20, 1'b0, "LOCK waiting");
+  apb_read(16'h0808, rd);
+  check(rd[13] && rd[1:0] == UNLOCKED, "IF_STATUS shows the LOCK wait");
+
+  // a request still in the router holds LOCK with the blocks up
+  dma_busy[2] = 1'b0;
+  rx_busy[2]  = 1'b1;
+  check_wait_blocks(2, 3, 10, 1'b0, "LOCK waiting on the router");
+  check(state_of(2) == UNLOCKED && cmd_busy, "LOCK holds while a request is in the router");
+
+  // a request taken just before the block raises busy late and restarts the count
+  rx_busy[2] = 1'b0;
+  @(negedge clk);
+  rx_busy[2] = 1'b1;
+  @(negedge clk);
+  rx_busy[2] = 1'b0;
+  settle = 0;
+  while (state_of(2) == UNLOCKED && settle < 20) begin
+    @(negedge clk);
+    settle++;
+  end
+  check(settle >= 3, $sformatf("LOCK %0d cycles after a late busy pulse, at least 3", settle));
+  cmd_wait(st);
+  check(st == ST_OK && state_of(2) == LOCKED, "LOCK 2 after the late request");
+  check(!if_rx_block[2] && if_dma_block[2] && !if_wait[2], "receive block drops with the LOCK");
+
+  // STOP from RUN: fence and blocks while the queue drains
+  cmd(OP_START, 2, 0, 0, ST_OK, "START 2");
+  check(!if_rx_block[2] && !if_dma_block[2], "RUN takes requests");
+  txq_busy[2] = 1'b1;
+  cmd_issue(OP_STOP, 2, 0, 0);
+  wait_cycles(2);
+  check_wait_blocks(2, 3, 20, 1'b1, "STOP waiting");
+  txq_busy[2] = 1'b0;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(2) == UNLOCKED, "STOP 2 ends unlocked");
+  check(!if_rx_block[2] && !if_dma_block[2] && !if_wait[2] && !if_fence[2],
+        "blocks drop with the return to CONFIG_UNLOCKED");
+
+  // UNLOCK from ERROR: blocks while an orphaned tag drains
+  bind_lock(2, 0);
+  cmd(OP_FAIL, 2, 0, 0, ST_OK, "FAIL 2");
+  dma_busy[2] = 1'b1;
+  cmd_issue(OP_UNLOCK, 2, 0, 0);
+  wait_cycles(2);
+  check_wait_blocks(2, 3, 20, 1'b1, "UNLOCK waiting");
+  dma_busy[2] = 1'b0;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(2) == UNLOCKED && !if_rx_block[2] && !if_dma_block[2],
+        "UNLOCK 2 from ERROR ends with the blocks down");
+  cmd(OP_STREAM_OFF, 0, 0, 0, ST_OK, "STREAM_OFF after the refusal case");
+endtask
+
+// --------------------------------------------------------------------------
 // APB map, key load and interrupt
 // --------------------------------------------------------------------------
 task automatic test_apb();
@@ -763,6 +875,7 @@ initial begin
   test_bus_after_link_reset();
   test_stale_decision();
   test_pf_reset_lock();
+  test_wait_refusal();
   test_apb();
   test_reset_midway();
   $display("RESULT: %s %0d passed, %0d failed", NAME, npass, nfail);
