@@ -18,6 +18,7 @@ module spk_dma #(
 ) (
     input wire clk,
     input wire rst,
+    input wire link_reset,
 
     // AXI write address, data and response
     input  wire [  `SPK_AXI_ID_W-1:0] s_dma_awid,
@@ -160,6 +161,7 @@ module spk_dma #(
   ) u_wr (
       .clk                (clk),
       .rst                (rst),
+      .link_reset         (link_reset),
       .s_dma_awid         (s_dma_awid),
       .s_dma_awaddr       (s_dma_awaddr),
       .s_dma_awlen        (s_dma_awlen),
@@ -222,6 +224,7 @@ module spk_dma #(
   ) u_rd_req (
       .clk              (clk),
       .rst              (rst),
+      .link_reset       (link_reset),
       .s_dma_arid       (s_dma_arid),
       .s_dma_araddr     (s_dma_araddr),
       .s_dma_arlen      (s_dma_arlen),
@@ -295,6 +298,7 @@ module spk_dma #(
   ) u_tags (
       .clk               (clk),
       .rst               (rst),
+      .link_reset        (link_reset),
       .free_valid        (free_valid),
       .free_tag          (free_tag),
       .alloc_valid       (alloc_valid),

@@ -12,6 +12,7 @@ module spk_dma_rd_req #(
 ) (
     input wire clk,
     input wire rst,
+    input wire link_reset,
 
     // AXI AR channel
     input  wire [  `SPK_AXI_ID_W-1:0] s_dma_arid,
@@ -69,8 +70,8 @@ module spk_dma_rd_req #(
   wire [FUNC_W-1:0] ar_func = s_dma_aruser[FUNC_W-1:0];
   wire [`SPK_IF_W-1:0] ar_state = if_state[`SPK_IF_W*ar_func+:`SPK_IF_W];
   wire [2:0] ar_mrrs = cfg_mrrs[3*ar_func+:3];
-  wire ar_refused = !cfg_bm_en[ar_func] || if_dma_block[ar_func] || if_fence[ar_func] ||
-      (ar_state == `SPK_IF_LOCKED) || (ar_state == `SPK_IF_ERROR);
+  wire ar_refused = link_reset || !cfg_bm_en[ar_func] || if_dma_block[ar_func] ||
+      if_fence[ar_func] || (ar_state == `SPK_IF_LOCKED) || (ar_state == `SPK_IF_ERROR);
   wire ar_bad = (s_dma_arsize != FULL_SIZE) || (s_dma_arburst != 2'b01) ||
       (s_dma_araddr[ROW_SHIFT-1:0] != 0) || (s_dma_aruser[`SPK_AXI_USER_W-1:FUNC_W] != 0);
 
@@ -125,6 +126,12 @@ module spk_dma_rd_req #(
       q_err_reg[q_wr_reg]   <= ar_refused || ar_bad;
       q_chunk_reg[q_wr_reg] <= ar_chunk;
     end
+    // bursts already accepted end with SLVERR after a link reset
+    if (!rst && link_reset) begin
+      for (q = 0; q < Q_N; q = q + 1) begin
+        q_err_reg[q] <= 1'b1;
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -142,7 +149,7 @@ module spk_dma_rd_req #(
   wire [8:0] chunk_beats = MIN_BEATS << cur_chunk_reg;
   wire [8:0] beat_index = {{ROW_SHIFT{1'b0}}, cur_addr_reg[8:ROW_SHIFT]};
   wire [8:0] to_boundary = chunk_beats - (beat_index & (chunk_beats - 9'd1));
-  wire seg_err = cur_err_reg || if_fence[cur_func_reg];
+  wire seg_err = cur_err_reg || link_reset || if_fence[cur_func_reg];
   wire [8:0] seg_beats = (seg_err || (cur_left_reg <= to_boundary)) ? cur_left_reg : to_boundary;
   wire seg_last = (seg_beats == cur_left_reg);
 
@@ -171,11 +178,16 @@ module spk_dma_rd_req #(
       cur_func_reg  <= q_func_reg[q_rd_reg];
       cur_addr_reg  <= q_addr_reg[q_rd_reg];
       cur_left_reg  <= q_beats_reg[q_rd_reg];
-      cur_err_reg   <= q_err_reg[q_rd_reg];
+      cur_err_reg   <= q_err_reg[q_rd_reg] || link_reset;
       cur_chunk_reg <= q_chunk_reg[q_rd_reg];
-    end else if (issue) begin
-      cur_addr_reg <= cur_addr_reg + ({55'd0, seg_beats} << ROW_SHIFT);
-      cur_left_reg <= cur_left_reg - seg_beats;
+    end else begin
+      if (issue) begin
+        cur_addr_reg <= cur_addr_reg + ({55'd0, seg_beats} << ROW_SHIFT);
+        cur_left_reg <= cur_left_reg - seg_beats;
+      end
+      if (link_reset) begin
+        cur_err_reg <= 1'b1;
+      end
     end
   end
 
@@ -222,8 +234,9 @@ module spk_dma_rd_req #(
   wire              np_push = issue && !seg_err;
   wire              np_pop = dma_np_tx_valid && dma_np_tx_ready;
 
+  // A link reset drops the queued MRds, and the tag table fails their tags.
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || link_reset) begin
       np_wr_reg    <= 1'b0;
       np_rd_reg    <= 1'b0;
       np_count_reg <= 2'd0;

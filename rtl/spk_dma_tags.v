@@ -16,6 +16,7 @@ module spk_dma_tags #(
 ) (
     input wire clk,
     input wire rst,
+    input wire link_reset,
 
     // free tag and allocation
     output wire                free_valid,
@@ -200,6 +201,10 @@ module spk_dma_tags #(
         claim_first_reg[t] <= {CNT_W{1'b0}};
         claim_rows_reg[t]  <= {CNT_W{1'b0}};
       end
+    end else if (link_reset) begin
+      claim_wr_reg    <= {CLAIM_W{1'b0}};
+      claim_rd_reg    <= {CLAIM_W{1'b0}};
+      claim_count_reg <= {(CLAIM_W + 1) {1'b0}};
     end else begin
       if (lk_claim) begin
         claim_wr_reg <= claim_wr_reg + 1'b1;
@@ -248,6 +253,10 @@ module spk_dma_tags #(
       for (t = 0; t < EPOCH_N; t = t + 1) begin
         epoch_seq_reg[t] <= 16'd0;
       end
+    end else if (link_reset) begin
+      epoch_head_reg  <= {EPOCH_W{1'b0}};
+      epoch_tail_reg  <= {EPOCH_W{1'b0}};
+      epoch_count_reg <= {(EPOCH_W + 1) {1'b0}};
     end else begin
       if (epoch_push) begin
         epoch_tail_reg <= epoch_tail_reg + 1'b1;
@@ -338,6 +347,7 @@ module spk_dma_tags #(
   reg [TAG_N-1:0] ev_timeout;
   reg [TAG_N-1:0] ev_age;
   reg [TAG_N-1:0] waiting;
+  reg [TAG_N-1:0] ev_link;
 
   // events decoded per tag
   always @(*) begin
@@ -354,12 +364,15 @@ module spk_dma_tags #(
       ev_ordered[t] = epoch_pop && order_wait_reg[t] && (order_epoch_reg[t] == epoch_head_reg);
       waiting[t] = (state_reg[t] == ST_LIVE) && sent_reg[t] && !closed_reg[t] &&
           (claimed_reg[t] != beats_reg[t][CNT_W-1:0]);
-      ev_timeout[t] = tick && waiting[t] && (age_reg[t] == AGE_TIMEOUT);
+      ev_timeout[t] = tick && waiting[t] && (age_reg[t] == AGE_TIMEOUT) && !link_reset;
       ev_age[t] = tick && (waiting[t] || ((state_reg[t] == ST_ORPH) && (age_reg[t] < AGE_ORPHAN)));
       // A drop report for a tag whose MRd is still queued here belongs to an
       // earlier use of the tag that timed out, so it is ignored.
       ev_drop[t] = txr_tag_drop_valid && (txr_tag_drop_tag == t[TAG_W-1:0]) && sent_reg[t];
       ev_close[t] = ev_error[t] || ev_drop[t];
+      // A link reset ends every outstanding read with SLVERR. No completion
+      // can follow it, so the tag retires once its read is released.
+      ev_link[t] = link_reset && (state_reg[t] != ST_FREE) && !ev_alloc[t];
       ev_fail[t] = ev_close[t] || (sweep_fail && (sweep_reg == t[TAG_W-1:0])) ||
           (ev_verdict[t] && cv_fail) || ev_timeout[t];
     end
@@ -401,7 +414,7 @@ module spk_dma_tags #(
         claimed_reg[t] <= claimed_reg[t] - vd_rows;
       end
 
-      if (rst || ev_alloc[t]) begin
+      if (rst || ev_alloc[t] || ev_link[t]) begin
         pending_reg[t] <= {CNT_W{1'b0}};
       end else if (ev_claim[t] && !ev_verdict[t]) begin
         pending_reg[t] <= pending_reg[t] + 1'b1;
@@ -416,10 +429,10 @@ module spk_dma_tags #(
         failed_reg[t] <= alloc_fail;
         closed_reg[t] <= alloc_fail;
       end else begin
-        if (ev_close[t]) begin
+        if (ev_close[t] || ev_link[t]) begin
           closed_reg[t] <= 1'b1;
         end
-        if (ev_fail[t]) begin
+        if (ev_fail[t] || ev_link[t]) begin
           failed_reg[t] <= 1'b1;
         end
       end
@@ -435,12 +448,14 @@ module spk_dma_tags #(
         sent_reg[t] <= 1'b0;
       end else if (ev_alloc[t]) begin
         sent_reg[t] <= alloc_fail;
-      end else if (ev_sent[t]) begin
+      end else if (ev_sent[t] || ev_link[t]) begin
         sent_reg[t] <= 1'b1;
       end
 
       if (rst || ev_alloc[t]) begin
         age_reg[t] <= 3'd0;
+      end else if (ev_link[t] && (state_reg[t] == ST_ORPH)) begin
+        age_reg[t] <= AGE_ORPHAN;
       end else if (ev_timeout[t]) begin
         age_reg[t] <= 3'd0;
       end else if (ev_age[t]) begin
@@ -450,6 +465,8 @@ module spk_dma_tags #(
       if (rst || ev_alloc[t]) begin
         order_wait_reg[t]  <= 1'b0;
         order_epoch_reg[t] <= {EPOCH_W{1'b0}};
+      end else if (ev_link[t]) begin
+        order_wait_reg[t] <= 1'b0;
       end else if (ev_verdict[t] && cv_ok) begin
         order_wait_reg[t]  <= vd_wait;
         order_epoch_reg[t] <= vd_epoch;

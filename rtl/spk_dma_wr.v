@@ -10,6 +10,7 @@ module spk_dma_wr #(
 ) (
     input wire clk,
     input wire rst,
+    input wire link_reset,
 
     // AXI AW, W and B channels
     input  wire [  `SPK_AXI_ID_W-1:0] s_dma_awid,
@@ -68,8 +69,8 @@ module spk_dma_wr #(
   // --------------------------------------------------------------------------
   wire [FUNC_W-1:0] aw_func = s_dma_awuser[FUNC_W-1:0];
   wire [`SPK_IF_W-1:0] aw_state = if_state[`SPK_IF_W*aw_func+:`SPK_IF_W];
-  wire aw_refused = !cfg_bm_en[aw_func] || if_dma_block[aw_func] || if_fence[aw_func] ||
-      (aw_state == `SPK_IF_LOCKED) || (aw_state == `SPK_IF_ERROR);
+  wire aw_refused = link_reset || !cfg_bm_en[aw_func] || if_dma_block[aw_func] ||
+      if_fence[aw_func] || (aw_state == `SPK_IF_LOCKED) || (aw_state == `SPK_IF_ERROR);
   wire aw_bad = (s_dma_awsize != FULL_SIZE) || (s_dma_awburst != 2'b01) ||
       (s_dma_awaddr[ROW_SHIFT-1:0] != 0) || (s_dma_awuser[`SPK_AXI_USER_W-1:FUNC_W] != 0);
 
@@ -124,6 +125,12 @@ module spk_dma_wr #(
       q_err_reg[q_wr_reg]   <= aw_refused || aw_bad;
       q_chunk_reg[q_wr_reg] <= aw_chunk;
     end
+    // bursts already accepted take their W beats and end with SLVERR
+    if (!rst && link_reset) begin
+      for (q = 0; q < 2; q = q + 1) begin
+        q_err_reg[q] <= 1'b1;
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -149,7 +156,8 @@ module spk_dma_wr #(
   wire [       8:0] to_boundary = chunk_beats - (beat_index & (chunk_beats - 9'd1));
   wire [       8:0] tlp_beats = (cur_left_reg <= to_boundary) ? cur_left_reg : to_boundary;
   wire              tlp_first = (tlp_left_reg == 9'd0);
-  wire              tlp_drop = tlp_first ? (cur_err_reg || if_fence[cur_func_reg]) : tlp_drop_reg;
+  wire              tlp_drop = link_reset ||
+      (tlp_first ? (cur_err_reg || if_fence[cur_func_reg]) : tlp_drop_reg);
   wire              tlp_end = tlp_first ? (tlp_beats == 9'd1) : (tlp_left_reg == 9'd1);
   wire              burst_end = (cur_left_reg == 9'd1);
   wire              burst_fail = cur_fail_reg || tlp_drop;
@@ -179,16 +187,21 @@ module spk_dma_wr #(
       cur_func_reg  <= q_func_reg[q_rd_reg];
       cur_addr_reg  <= q_addr_reg[q_rd_reg];
       cur_left_reg  <= q_beats_reg[q_rd_reg];
-      cur_err_reg   <= q_err_reg[q_rd_reg];
+      cur_err_reg   <= q_err_reg[q_rd_reg] || link_reset;
       cur_chunk_reg <= q_chunk_reg[q_rd_reg];
       cur_fail_reg  <= 1'b0;
       tlp_left_reg  <= 9'd0;
     end else if (w_fire) begin
       cur_addr_reg <= cur_addr_reg + BYTES;
       cur_left_reg <= cur_left_reg - 1'b1;
+      cur_err_reg  <= cur_err_reg || link_reset;
       cur_fail_reg <= burst_fail;
       tlp_left_reg <= (tlp_first ? tlp_beats : tlp_left_reg) - 1'b1;
       tlp_drop_reg <= tlp_drop;
+    end else if (link_reset) begin
+      cur_err_reg  <= 1'b1;
+      cur_fail_reg <= 1'b1;
+      tlp_drop_reg <= 1'b1;
     end
   end
 
@@ -215,7 +228,8 @@ module spk_dma_wr #(
   // Output queue
   // --------------------------------------------------------------------------
   // One entry per W beat. A dropped beat leaves without a handshake, and the
-  // entry that ends a burst pushes its B response.
+  // entry that ends a burst pushes its B response. A link reset empties the
+  // transmit queue, so every beat still held here is dropped then.
   reg [DATA_W-1:0] o_data_reg[0:1];
   reg o_head_reg[0:1];
   reg [127:0] o_hdr_reg[0:1];
@@ -266,7 +280,7 @@ module spk_dma_wr #(
         o_rd_reg <= !o_rd_reg;
       end
       o_count_reg <= o_count_reg + {1'b0, w_fire} - {1'b0, o_pop};
-      if (o_pop) begin
+      if (o_pop || link_reset) begin
         hdr_sent_reg  <= 1'b0;
         data_sent_reg <= 1'b0;
       end else begin
@@ -290,6 +304,12 @@ module spk_dma_wr #(
       o_id_reg[o_wr_reg]        <= cur_id_reg;
       o_resp_reg[o_wr_reg]      <= (cur_err_reg || burst_fail) ? RESP_SLVERR : RESP_OKAY;
       o_func_reg[o_wr_reg]      <= cur_func_reg;
+    end
+    if (!rst && link_reset) begin
+      for (q = 0; q < 2; q = q + 1) begin
+        o_drop_reg[q] <= 1'b1;
+        o_resp_reg[q] <= RESP_SLVERR;
+      end
     end
   end
 

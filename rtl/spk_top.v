@@ -790,7 +790,8 @@ module spk_top #(
       .CPL_TIMEOUT(CPL_TIMEOUT)
   ) u_dma (
       .clk                 (clk),
-      .rst                 (unit_rst),
+      .rst                 (rst),
+      .link_reset          (link_reset),
       .s_dma_awid          (s_dma_awid),
       .s_dma_awaddr        (s_dma_awaddr),
       .s_dma_awlen         (s_dma_awlen),

@@ -12,6 +12,7 @@ module spk_dma_chk #(
 ) (
     input logic clk,
     input logic rst,
+    input logic link_reset,
 
     // AXI channels
     input logic              s_dma_awvalid,
@@ -143,15 +144,16 @@ module spk_dma_chk #(
   // --------------------------------------------------------------------------
   // Transmit queue handshakes
   // --------------------------------------------------------------------------
+  // A link reset empties the transmit queues, so it ends any offer on them.
   a_p_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || link_reset)
     dma_p_tx_valid && !dma_p_tx_ready |=> dma_p_tx_valid && $stable(
       dma_p_tx_hdr
   ) && $stable(
       dma_p_tx_len_dw
   ));
   a_p_data_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || link_reset)
     dma_p_tx_data_valid && !dma_p_tx_data_ready |=> dma_p_tx_data_valid &&
       $stable(
       dma_p_tx_data
@@ -159,10 +161,13 @@ module spk_dma_chk #(
       dma_p_tx_data_last
   ));
   a_np_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || link_reset)
     dma_np_tx_valid && !dma_np_tx_ready |=> dma_np_tx_valid && $stable(
       dma_np_tx_hdr
   ));
+  a_link_reset_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+    link_reset && $past(link_reset) |-> !dma_p_tx_valid && !dma_p_tx_data_valid && !dma_np_tx_valid);
   a_p_len :
   assert property (@(posedge clk) disable iff (rst)
     dma_p_tx_valid |-> (dma_p_tx_len_dw != 0) && (dma_p_tx_len_dw <= 64));
@@ -221,8 +226,12 @@ module spk_dma_chk #(
       if (rel_done_valid && id_tag_q[tag_id[rel_done_tag]].size() > 0)
         void'(id_tag_q[tag_id[rel_done_tag]].pop_front());
       if (rel_done_valid) released_reg[rel_done_tag] <= 1'b1;
-      if (cv_valid && claim_tag_q.size() > 0) void'(claim_tag_q.pop_front());
-      if (cl_hit) claim_tag_q.push_back(cl_row[ROW_W-1:SLOT_W]);
+      // a link reset drops the completions whose verdicts are still due
+      if (link_reset) claim_tag_q.delete();
+      else begin
+        if (cv_valid && claim_tag_q.size() > 0) void'(claim_tag_q.pop_front());
+        if (cl_hit) claim_tag_q.push_back(cl_row[ROW_W-1:SLOT_W]);
+      end
     end
   end
 
@@ -336,6 +345,7 @@ bind spk_dma spk_dma_chk #(
 ) u_chk (
     .clk                (clk),
     .rst                (rst),
+    .link_reset         (link_reset),
     .s_dma_awvalid      (s_dma_awvalid),
     .s_dma_awready      (s_dma_awready),
     .s_dma_awaddr       (s_dma_awaddr),

@@ -53,6 +53,7 @@ module tb_dma;
   // --------------------------------------------------------------------------
   logic clk = 1'b0;
   logic rst = 1'b1;
+  logic link_reset = 1'b0;
   always #1 clk = !clk;
 
   logic [3:0] awid, arid, bid, rid;
@@ -104,6 +105,16 @@ module tb_dma;
   logic [15:0] cv_pseq, done_seq;
   logic [FUNC_N-1:0] dma_busy;
 
+  // The receive path and the transmit queues are flushed by a link reset, so
+  // they hold their valids and readys low while it is asserted.
+  wire p_ready_in = p_ready && !link_reset;
+  wire p_data_ready_in = p_data_ready && !link_reset;
+  wire np_ready_in = np_ready && !link_reset;
+  wire drop_valid_in = drop_valid && !link_reset;
+  wire cl_valid_in = cl_valid && !link_reset;
+  wire cb_wr_valid_in = cb_wr_valid && !link_reset;
+  wire cv_valid_in = cv_valid && !link_reset;
+
   spk_dma #(
       .DATA_W     (DATA_W),
       .FUNC_N     (FUNC_N),
@@ -116,6 +127,7 @@ module tb_dma;
   ) dut (
       .clk                 (clk),
       .rst                 (rst),
+      .link_reset          (link_reset),
       .s_dma_awid          (awid),
       .s_dma_awaddr        (awaddr),
       .s_dma_awlen         (awlen),
@@ -158,7 +170,7 @@ module tb_dma;
       .if_fence            (if_fence),
       .if_dma_block        (if_dma_block),
       .dma_p_tx_valid      (p_valid),
-      .dma_p_tx_ready      (p_ready),
+      .dma_p_tx_ready      (p_ready_in),
       .dma_p_tx_func       (p_func),
       .dma_p_tx_hdr        (p_hdr),
       .dma_p_tx_h4         (p_h4),
@@ -166,10 +178,10 @@ module tb_dma;
       .dma_p_tx_tag_report (p_tag_report),
       .dma_p_tx_data       (p_data),
       .dma_p_tx_data_valid (p_data_valid),
-      .dma_p_tx_data_ready (p_data_ready),
+      .dma_p_tx_data_ready (p_data_ready_in),
       .dma_p_tx_data_last  (p_data_last),
       .dma_np_tx_valid     (np_valid),
-      .dma_np_tx_ready     (np_ready),
+      .dma_np_tx_ready     (np_ready_in),
       .dma_np_tx_func      (np_func),
       .dma_np_tx_hdr       (np_hdr),
       .dma_np_tx_h4        (np_h4),
@@ -179,9 +191,9 @@ module tb_dma;
       .dma_np_tx_data_valid(np_data_valid),
       .dma_np_tx_data_ready(1'b1),
       .dma_np_tx_data_last (np_data_last),
-      .txr_tag_drop_valid  (drop_valid),
+      .txr_tag_drop_valid  (drop_valid_in),
       .txr_tag_drop_tag    (drop_tag),
-      .cl_valid            (cl_valid),
+      .cl_valid            (cl_valid_in),
       .cl_tag              (cl_tag),
       .cl_func             (cl_func),
       .cl_stream_valid     (cl_stream_valid),
@@ -193,10 +205,10 @@ module tb_dma;
       .cl_hit              (cl_hit),
       .cl_row              (cl_row),
       .cl_rows             (cl_rows),
-      .cb_wr_valid         (cb_wr_valid),
+      .cb_wr_valid         (cb_wr_valid_in),
       .cb_wr_row           (cb_wr_row),
       .cb_wr_data          (cb_wr_data),
-      .cv_valid            (cv_valid),
+      .cv_valid            (cv_valid_in),
       .cv_tag              (cv_tag),
       .cv_ok               (cv_ok),
       .cv_fail             (cv_fail),
@@ -290,7 +302,7 @@ module tb_dma;
     int size;
     int burst;
     int user;
-    bit err;
+    int err;
   } burst_t;
 
   typedef struct {
@@ -312,7 +324,7 @@ module tb_dma;
   burst_t ar_q[$];
   logic [DATA_W-1:0] w_q[$];
   bit w_last_q[$];
-  bit exp_b[16][$];
+  int exp_b[16][$];
   longint unsigned exp_r[16][$];
   bit exp_rlast[16][$];
   int exp_kind[longint unsigned];
@@ -341,8 +353,8 @@ module tb_dma;
 
   function automatic bit refused(input int f);
     automatic int st = if_state[2*f+:2];
-    return !cfg_bm_en[f] || if_dma_block[f] || if_fence[f] || (st == `SPK_IF_LOCKED) ||
-        (st == `SPK_IF_ERROR);
+    return link_reset || !cfg_bm_en[f] || if_dma_block[f] || if_fence[f] ||
+        (st == `SPK_IF_LOCKED) || (st == `SPK_IF_ERROR);
   endfunction
 
   // queue one write burst and its expected TLPs
@@ -481,7 +493,11 @@ module tb_dma;
     end
   end
 
+  // a burst part-way through its W beats
+  bit w_mid = 0;
+
   always @(posedge clk) begin
+    if (!rst && wvalid && wready) w_mid = !wlast;
     if (rst) begin
       wvalid <= 1'b0;
     end else if (!wvalid || wready) begin
@@ -523,8 +539,9 @@ module tb_dma;
       if (exp_b[bid].size() == 0) begin
         error($sformatf("unexpected B id %0d", bid));
       end else begin
-        automatic bit e = exp_b[bid].pop_front();
-        if (bresp != (e ? SLVERR : OKAY)) error($sformatf("B id %0d resp %0d", bid, bresp));
+        automatic int e = exp_b[bid].pop_front();
+        if (e == K_EITHER ? (bresp != OKAY && bresp != SLVERR) : (bresp != (e ? SLVERR : OKAY)))
+          error($sformatf("B id %0d resp %0d", bid, bresp));
         writes_open--;
       end
     end
@@ -541,6 +558,8 @@ module tb_dma;
   bit order_relaxed[longint unsigned];
   int r_beats = 0;
   int r_beats_id[16];
+  bit r_mid = 0;
+  int r_slverr = 0;
   bit measure = 0;
 
   always @(posedge clk) begin
@@ -554,6 +573,7 @@ module tb_dma;
       latency_n++;
     end
     if (!rst && rvalid && rready) begin
+      r_mid = !rlast;
       r_beats++;
       r_beats_id[rid]++;
       if (exp_r[rid].size() == 0) begin
@@ -577,6 +597,7 @@ module tb_dma;
         end else begin
           if (k == K_OK) error($sformatf("R addr %h resp %0d, expected OKAY", a, rresp));
           if (rresp != SLVERR) error($sformatf("R addr %h resp %0d", a, rresp));
+          r_slverr++;
           if (rdata != '0) error($sformatf("R addr %h SLVERR beat carries data", a));
         end
         exp_kind.delete(a);
@@ -601,14 +622,23 @@ module tb_dma;
   always @(posedge clk) begin
     p_ready <= ($urandom_range(0, 99) < tx_ready_pct);
     p_data_ready <= ($urandom_range(0, 99) < tx_ready_pct);
-    if (!rst && p_valid && p_ready) begin
+    if (link_reset) begin
+      cap_hdr_q.delete();
+      cap_len_q.delete();
+      cap_func_q.delete();
+      cap_h4_q.delete();
+      cap_data_q.delete();
+      cap_last_q.delete();
+      exp_mwr.delete();
+    end
+    if (!rst && p_valid && p_ready_in) begin
       cap_hdr_q.push_back(p_hdr);
       cap_len_q.push_back(p_len_dw);
       cap_func_q.push_back(p_func);
       cap_h4_q.push_back(p_h4);
       if (p_tag_report) error("MWr with tag report");
     end
-    if (!rst && p_data_valid && p_data_ready) begin
+    if (!rst && p_data_valid && p_data_ready_in) begin
       cap_data_q.push_back(p_data);
       cap_last_q.push_back(p_data_last);
     end
@@ -676,7 +706,8 @@ module tb_dma;
 
   always @(posedge clk) begin
     np_ready <= !np_hold && ($urandom_range(0, 99) < tx_ready_pct);
-    if (!rst && np_valid && np_ready) begin
+    if (link_reset) exp_mrd.delete();
+    if (!rst && np_valid && np_ready_in) begin
       automatic int t = np_hdr[55:48];
       automatic int len = {np_hdr[17:16], np_hdr[31:24]};
       mrd_t m;
@@ -750,7 +781,10 @@ module tb_dma;
   // tag drop reports
   always @(posedge clk) begin
     drop_valid <= 1'b0;
-    if (!rst && drop_q.size() > 0 && cycle >= drop_time_q[0]) begin
+    if (link_reset) begin
+      drop_q.delete();
+      drop_time_q.delete();
+    end else if (!rst && drop_q.size() > 0 && cycle >= drop_time_q[0]) begin
       automatic int i = drop_q.pop_front();
       void'(drop_time_q.pop_front());
       drop_valid <= 1'b1;
@@ -836,7 +870,23 @@ module tb_dma;
     look_t now;
     now.valid = 0;
     cl_valid <= 1'b0;
-    if (!rst) begin
+    if (link_reset) begin
+      // the receive path is flushed, and no completion of an earlier request follows
+      look_pipe[0].valid = 0;
+      look_pipe[1].valid = 0;
+      active_q.delete();
+      early_q.delete();
+      forge_expect.delete();
+      late_q.delete();
+      late_time_q.delete();
+      wr_row_q.delete();
+      wr_data_q.delete();
+      wr_time_q.delete();
+      vd_q.delete();
+      foreach (req[i]) req[i].active = 0;
+      cb_wr_valid <= 1'b0;
+      cv_valid <= 1'b0;
+    end else if (!rst) begin
       // posted ordering counters
       if ($urandom_range(0, 9) == 0) p_rx_seq++;
       if (16'(p_rx_seq - done_seq) != 0 && $urandom_range(0, 99) < done_pct)
@@ -1433,6 +1483,56 @@ module tb_dma;
     done_pct = 3;
     traffic(60, 8);
     wait_idle(100000);
+    end_case();
+
+    // ------------------------------------------------------------------
+    // Bursts already on AXI finish, outstanding reads end with SLVERR and no
+    // request of theirs reaches the transmit queues afterwards.
+    begin_case("link_reset_mid_burst");
+    defaults();
+    r_ready_pct = 50;
+    tx_ready_pct = 60;
+    w_gap_pct = 40;
+    rx_pace_pct = 20;
+    begin
+      automatic int r0 = r_beats;
+      automatic int waited = 0;
+      int e0;
+      for (int i = 0; i < 6; i++) begin
+        add_read(i, i % FUNC_USED, $urandom_range(SLOT_ROWS, 2 * SLOT_ROWS), 0, 0);
+        add_write(i + 8, i % FUNC_USED, $urandom_range(8, 16), 0, 0);
+      end
+      while (!(aw_q.size() == 0 && ar_q.size() == 0 && !awvalid && !arvalid && w_mid && r_mid &&
+               r_beats > r0 && reads_open > 0) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 20000) error("bursts never part-way when the link reset was due");
+      e0 = r_slverr;
+      foreach (exp_kind[a]) exp_kind[a] = K_EITHER;
+      for (int i = 0; i < 16; i++) begin
+        for (int k = 0; k < exp_b[i].size(); k++) exp_b[i][k] = K_EITHER;
+      end
+      link_reset <= 1'b1;
+      repeat (2) @(posedge clk);
+      // bursts offered while link_reset is asserted are refused
+      add_write(14, 1, 2, 0, 0);
+      add_read(14, 1, 2, 0, 0);
+      waited = 0;
+      while ((aw_q.size() != 0 || ar_q.size() != 0 || awvalid || arvalid) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 2000) error("refused bursts not accepted during the link reset");
+      link_reset <= 1'b0;
+      defaults();
+      wait_idle(20000);
+      if (retired != allocated) error("tags not retired after the link reset");
+      // the refused read has two beats, and the outstanding reads add theirs
+      if (r_slverr - e0 <= 2) error("no outstanding read ended with SLVERR");
+      traffic(40, 2 * SLOT_ROWS);
+      wait_idle(20000);
+    end
     end_case();
 
     // ------------------------------------------------------------------
