@@ -25,6 +25,7 @@ module tb_dma;
   localparam TAG_N = `SPK_TAG_N;
   localparam TAG_W = `SPK_TAG_W;
   localparam CPL_TIMEOUT = 4096;
+  localparam CASE_CYCLES = 40000;
   localparam BYTES = DATA_W / 8;
   localparam SLOT_ROWS = 512 / BYTES;
   localparam SLOT_W = $clog2(SLOT_ROWS);
@@ -1098,6 +1099,18 @@ module tb_dma;
   // --------------------------------------------------------------------------
   // Case control
   // --------------------------------------------------------------------------
+  int case_start = 0;
+
+  // Every wait of a case is bounded by this watchdog.
+  always @(posedge clk) begin
+    if (cycle - case_start > CASE_CYCLES) begin
+      error($sformatf("still running after %0d cycles", CASE_CYCLES));
+      $display("RESULT: dma%s %0d passed, %0d failed", (DATA_W == 256) ? "_small" : "", passed,
+               failed + 1);
+      $fatal(1, "case watchdog");
+    end
+  end
+
   task automatic wait_idle(input int limit);
     automatic int start = cycle;
     while (cycle - start < limit) begin
@@ -1123,12 +1136,13 @@ module tb_dma;
   task automatic begin_case(input string name);
     case_name   = name;
     case_errors = 0;
+    case_start  = cycle;
   endtask
 
   task automatic end_case();
     if (case_errors == 0) begin
       passed++;
-      $display("PASS %s", case_name);
+      $display("PASS %s in %0d cycles", case_name, cycle - case_start);
     end else begin
       failed++;
       $display("FAIL %s (%0d errors)", case_name, case_errors);
@@ -1550,13 +1564,6 @@ module tb_dma;
              failed);
     if (failed != 0) $fatal(1, "dma unit test failed");
     $finish;
-  end
-
-  initial begin
-    #4000000;
-    $display("RESULT: dma%s %0d passed, %0d failed", (DATA_W == 256) ? "_small" : "", passed,
-             failed + 1);
-    $fatal(1, "watchdog");
   end
 
 endmodule
