@@ -406,6 +406,7 @@ module spk_gcm #(
   wire    [ LANES-1:0] ej0_write = ks_out_valid & ks_out_j0;
 
   integer              slot;
+  integer              entry;
   always @(posedge clk) begin
     if (msg_fire) begin
       slot_iv_reg[accept_slot]      <= s_msg_iv;
@@ -451,6 +452,11 @@ module spk_gcm #(
       h_alloc_reg      <= {BLK_W{1'b0}};
       late_head_reg    <= {(SLOT_W + 1) {1'b0}};
       late_tail_reg    <= {(SLOT_W + 1) {1'b0}};
+      // The queue entries select the slot written on a late decision, so they
+      // are reset to keep that write index known from the first cycle.
+      for (entry = 0; entry < SLOT_N; entry = entry + 1) begin
+        late_queue_reg[entry] <= {SLOT_W{1'b0}};
+      end
     end else begin
       if (msg_fire) begin
         accept_count_reg <= accept_count_reg + 1'b1;
@@ -462,6 +468,7 @@ module spk_gcm #(
         slot_started_reg[accept_slot] <= 1'b0;
         if (s_msg_late_discard) begin
           late_tail_reg <= late_tail_reg + 1'b1;
+          late_queue_reg[late_tail_reg[SLOT_W-1:0]] <= accept_slot;
         end
       end
       if (s_disc_valid) begin
@@ -472,9 +479,6 @@ module spk_gcm #(
       if (new_here) slot_done_reg[new_slot] <= new_ends;
       if (sched_valid_a) slot_started_reg[sched_slot_a] <= 1'b1;
       if (sched_take_b) slot_started_reg[sched_slot_b] <= 1'b1;
-    end
-    if (msg_fire && s_msg_late_discard) begin
-      late_queue_reg[late_tail_reg[SLOT_W-1:0]] <= accept_slot;
     end
   end
 

@@ -229,11 +229,11 @@ module spk_gcm_align #(
       wire [2*DATA_W-1:0] data_twice = {h_hash & mask_bits, h_hash & mask_bits};
       wire [2*DATA_W-1:0] bits_twice = {mask_bits, mask_bits};
       wire [2*BYTES-1:0] mask_twice = {part_mask[part], part_mask[part]};
-      wire [POS_W:0] mask_base = BYTES[POS_W:0] - {1'b0, turn};
-      wire [POS_W+3:0] data_base = {mask_base, 3'd0};
-      wire [DATA_W-1:0] turned_data = data_twice[data_base+:DATA_W];
-      wire [DATA_W-1:0] turned_bits = bits_twice[data_base+:DATA_W];
-      wire [BYTES-1:0] turned_mask = mask_twice[mask_base+:BYTES];
+      wire [POS_W-1:0] mask_base = {POS_W{1'b0}} - turn;
+      wire [POS_W+2:0] data_base = {mask_base, 3'd0};
+      wire [DATA_W-1:0] turned_data = data_twice[{1'b0, data_base}+:DATA_W];
+      wire [DATA_W-1:0] turned_bits = bits_twice[{1'b0, data_base}+:DATA_W];
+      wire [BYTES-1:0] turned_mask = mask_twice[{1'b0, mask_base}+:BYTES];
       wire [BYTES-1:0] upper_bytes = {BYTES{1'b1}} << turn;
       wire [DATA_W-1:0] upper_bits = {DATA_W{1'b1}} << {turn, 3'd0};
 

@@ -92,7 +92,7 @@ module spk_ram_1r1w #(
       wire [        BANK_W-1:0] wr_bank;
       wire [        BANK_W-1:0] rd_bank;
       wire [SLICE_N*TILE_W-1:0] tile_wr_data;
-      wire [SLICE_N*TILE_W-1:0] bank_rd_data [0:BANK_N-1];
+      wire [SLICE_N*TILE_W-1:0] bank_rd_data [0:(1<<BANK_W)-1];
 
       // Address split
       if (ADDR_W > TILE_AW) begin : g_banked
@@ -121,6 +121,11 @@ module spk_ram_1r1w #(
 
       genvar b;
       genvar s;
+
+      // Bank numbers past the last bank read zero.
+      for (b = BANK_N; b < (1 << BANK_W); b = b + 1) begin : g_bank_pad
+        assign bank_rd_data[b] = {(SLICE_N * TILE_W) {1'b0}};
+      end
       for (b = 0; b < BANK_N; b = b + 1) begin : g_bank
         wire tile_wen = wr_en && (wr_bank == b);
         wire tile_ren = rd_en && (rd_bank == b);
@@ -199,15 +204,35 @@ module spk_ram_1r1w #(
       // Storage
       // ----------------------------------------------------------------------
       // A read of the row written in the same cycle returns the old contents.
-      reg [WIDTH-1:0] mem_reg     [0:DEPTH-1];
-      reg [WIDTH-1:0] rd_data_reg;
+      localparam ADDR_BITS = $clog2(DEPTH);
+      localparam integer LAST_ROW = DEPTH - 1;
+
+      reg  [WIDTH-1:0] mem_reg     [0:DEPTH-1];
+      reg  [WIDTH-1:0] rd_data_reg;
+      reg  [WIDTH-1:0] rd_row;
+      wire             wr_in_range = ({1'b0, wr_addr} <= LAST_ROW[ADDR_BITS:0]);
+      integer          row;
+
+      // Row select
+      // Where DEPTH is not a power of two the row is picked by compare, so an
+      // address past the last row reads zero instead of an undefined value.
+      always @(*) begin
+        rd_row = {WIDTH{1'b0}};
+        if (DEPTH == (1 << ADDR_BITS)) begin
+          rd_row = mem_reg[rd_addr];
+        end else begin
+          for (row = 0; row < DEPTH; row = row + 1) begin
+            if ({1'b0, rd_addr} == row[ADDR_BITS:0]) rd_row = mem_reg[row];
+          end
+        end
+      end
 
       always @(posedge clk) begin
-        if (wr_en) begin
+        if (wr_en && wr_in_range) begin
           mem_reg[wr_addr] <= wr_data;
         end
         if (rd_en) begin
-          rd_data_reg <= mem_reg[rd_addr];
+          rd_data_reg <= rd_row;
         end
       end
 

@@ -157,12 +157,13 @@ module spk_tx_packer #(
   // --------------------------------------------------------------------------
   // Beat contents
   // --------------------------------------------------------------------------
-  wire [223:0] a_head = a_stream ?
-      {a_desc[D_HDR+:128], a_desc[D_PDW0+:32], a_desc[D_CDW2+:32], a_desc[D_CDW1+:32]} :
-      {96'd0, a_desc[D_HDR+:128]};
-  wire [223:0] b_head = b_stream ?
-      {b_desc[D_HDR+:128], b_desc[D_PDW0+:32], b_desc[D_CDW2+:32], b_desc[D_CDW1+:32]} :
-      {96'd0, b_desc[D_HDR+:128]};
+  // The head is padded to eight DW so that every three-bit index is in range.
+  wire [255:0] a_head = a_stream ?
+      {32'd0, a_desc[D_HDR+:128], a_desc[D_PDW0+:32], a_desc[D_CDW2+:32], a_desc[D_CDW1+:32]} :
+      {128'd0, a_desc[D_HDR+:128]};
+  wire [255:0] b_head = b_stream ?
+      {32'd0, b_desc[D_HDR+:128], b_desc[D_PDW0+:32], b_desc[D_CDW2+:32], b_desc[D_CDW1+:32]} :
+      {128'd0, b_desc[D_HDR+:128]};
 
   reg [DATA_W-1:0] data;
   reg [DATA_W/8-1:0] aad_mask;

@@ -68,10 +68,50 @@ module spk_tx_queue #(
   localparam HDR_AW = $clog2(HDR_DEPTH);
   localparam ROW_AW = $clog2(ROWS);
   localparam SRC_W = (SRC_N > 1) ? $clog2(SRC_N) : 1;
+  localparam SRC_SLOTS = 1 << SRC_W;
   localparam ROWBUF_DEPTH = 4;
   localparam CMD_DEPTH = 8;
 
   integer             i;
+
+  // --------------------------------------------------------------------------
+  // Source ports padded to a power of two
+  // --------------------------------------------------------------------------
+  // Every source index then selects a defined entry, so simulation and the
+  // netlist agree for any pointer value.
+  wire [       SRC_SLOTS-1:0] src_valid;
+  wire [SRC_SLOTS*FUNC_W-1:0] src_func;
+  wire [   SRC_SLOTS*128-1:0] src_hdr;
+  wire [       SRC_SLOTS-1:0] src_h4;
+  wire [    SRC_SLOTS*11-1:0] src_len_dw;
+  wire [       SRC_SLOTS-1:0] src_tag_report;
+  wire [SRC_SLOTS*DATA_W-1:0] src_data;
+  wire [       SRC_SLOTS-1:0] src_data_valid;
+
+  genvar g;
+  generate
+    for (g = 0; g < SRC_SLOTS; g = g + 1) begin : g_src_pad
+      if (g < SRC_N) begin : g_port
+        assign src_valid[g]                = s_valid[g];
+        assign src_func[g*FUNC_W+:FUNC_W]  = s_func[g*FUNC_W+:FUNC_W];
+        assign src_hdr[g*128+:128]         = s_hdr[g*128+:128];
+        assign src_h4[g]                   = s_h4[g];
+        assign src_len_dw[g*11+:11]        = s_len_dw[g*11+:11];
+        assign src_tag_report[g]           = s_tag_report[g];
+        assign src_data[g*DATA_W+:DATA_W]  = s_data[g*DATA_W+:DATA_W];
+        assign src_data_valid[g]           = s_data_valid[g];
+      end else begin : g_none
+        assign src_valid[g]                = 1'b0;
+        assign src_func[g*FUNC_W+:FUNC_W]  = {FUNC_W{1'b0}};
+        assign src_hdr[g*128+:128]         = 128'd0;
+        assign src_h4[g]                   = 1'b0;
+        assign src_len_dw[g*11+:11]        = 11'd0;
+        assign src_tag_report[g]           = 1'b0;
+        assign src_data[g*DATA_W+:DATA_W]  = {DATA_W{1'b0}};
+        assign src_data_valid[g]           = 1'b0;
+      end
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Source select
@@ -89,22 +129,22 @@ module spk_tx_queue #(
       if (index >= SRC_N[SRC_W:0]) begin
         index = index - SRC_N[SRC_W:0];
       end
-      if (s_valid[index[SRC_W-1:0]]) begin
+      if (src_valid[index[SRC_W-1:0]]) begin
         pick       = index[SRC_W-1:0];
         pick_found = 1'b1;
       end
     end
   end
 
-  wire [FUNC_W-1:0] pick_func = s_func[pick*FUNC_W+:FUNC_W];
-  wire [127:0] pick_hdr = s_hdr[pick*128+:128];
-  wire pick_h4 = s_h4[pick];
+  wire [FUNC_W-1:0] pick_func = src_func[pick*FUNC_W+:FUNC_W];
+  wire [127:0] pick_hdr = src_hdr[pick*128+:128];
+  wire pick_h4 = src_h4[pick];
   // A payload is at most 64 DW, so the upper length bits are not stored.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [10:0] pick_len_dw = s_len_dw[pick*11+:11];
+  wire [10:0] pick_len_dw = src_len_dw[pick*11+:11];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [6:0] pick_len = pick_len_dw[6:0];
-  wire pick_tag_report = s_tag_report[pick];
+  wire pick_tag_report = src_tag_report[pick];
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the quotient bits of the rounded length are used.
   wire [7:0] pick_rows_round = {1'b0, pick_len} + NDW_LESS;
@@ -126,7 +166,7 @@ module spk_tx_queue #(
   wire rd_bank;
   wire wr_bank = wr_row_reg[0];
   wire bank_clash = rd_issue && (rd_bank == wr_bank) && (DATA_EN != 0);
-  wire data_fire = wr_busy_reg && s_data_valid[wr_src_reg] && !bank_clash && !rst;
+  wire data_fire = wr_busy_reg && src_data_valid[wr_src_reg] && !bank_clash && !rst;
   wire data_done = data_fire && (wr_rows_left_reg == 4'd1);
 
   wire [ROW_AW:0] rows_free = ROWS[ROW_AW:0] - rows_used_reg;
@@ -149,7 +189,6 @@ module spk_tx_queue #(
     pick_func
   };
 
-  genvar g;
   generate
     for (g = 0; g < SRC_N; g = g + 1) begin : g_src
       assign s_ready[g]      = accept && (pick == g);
@@ -259,7 +298,7 @@ module spk_tx_queue #(
       wire [$clog2(ROWBUF_DEPTH):0] rowbuf_count;
       wire [            DATA_W-1:0] bank_rdata0;
       wire [            DATA_W-1:0] bank_rdata1;
-      wire [            DATA_W-1:0] wr_data = s_data[wr_src_reg*DATA_W+:DATA_W];
+      wire [            DATA_W-1:0] wr_data = src_data[wr_src_reg*DATA_W+:DATA_W];
 
       spk_tx_fifo #(
           .WIDTH(5),
@@ -350,7 +389,7 @@ module spk_tx_queue #(
     end else begin : g_no_data
       // A queue without payload ignores the row ports.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_inputs = &{1'b0, s_data, cmd_valid, cmd_skip, cmd_rows, row_ready};
+      wire unused_inputs = &{1'b0, src_data, cmd_valid, cmd_skip, cmd_rows, row_ready};
       /* verilator lint_on UNUSEDSIGNAL */
       assign rd_issue   = 1'b0;
       assign rd_bank    = 1'b0;
