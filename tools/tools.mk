@@ -14,6 +14,15 @@ LAYPNR  ?= laypnr
 ELAB_FLAGS := --rules chip --no-latches --no-async --rising-only --no-three-state
 elab_cmd = $(GATESYN) lint --top $(1) $(ELAB_FLAGS) -f $(2) > $(3) 2>&1
 
+# Warnings on text that simulation and the netlist can take differently: a
+# read past the end (SV-276), a subroutine reading module nets (SV-222), a
+# decision or write index on an unknown value (SV-295, SV-217) and a write
+# index wider than its array (SV-254). Each fails the check unless waived.
+ELAB_REFUSED := SV-276 SV-222 SV-295 SV-217 SV-254
+ELAB_WAIVERS := tools/elab_waivers.txt
+# $(1) log file
+elab_check = $(PYTHON) tools/elab_check.py $(1) $(ELAB_WAIVERS) $(ELAB_REFUSED)
+
 # ----------------------------------------------------------------------------
 # Event simulator
 # ----------------------------------------------------------------------------
