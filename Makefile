@@ -51,8 +51,10 @@ elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
+	@rm -f $(BUILD_DIR)/elab/$*.log
 	$(call elab_cmd,$(TOP),$(FILELIST_$*),$(BUILD_DIR)/elab/$*.log) || (cat $(BUILD_DIR)/elab/$*.log; exit 1)
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+	@$(call elab_check,$(BUILD_DIR)/elab/$*.log)
 
 # ----------------------------------------------------------------------------
 # Tests
