@@ -83,14 +83,33 @@ module spk_rx_stream_in #(
 );
 
   // --------------------------------------------------------------------------
-  // Sizes and record layout
+  // Sizes
   // --------------------------------------------------------------------------
   localparam DW_N = DATA_W / 32;
   localparam LDW = $clog2(DW_N);
+  localparam LANE_W = LDW + 1;
+  localparam SEG_DW = `SPK_SEG_DW;
   localparam BYTES = DATA_W / 8;
   localparam KEY_N = 1 << KEY_W;
   localparam HW = `SPK_HDR_W;
 
+  // Frame positions count DWs from the first DW of a TLP. The longest frame
+  // is 3 + 4 + 1024 + 4 DWs, and longer malformed frames saturate.
+  localparam POS_W = 11;
+  localparam [POS_W-1:0] POS_MAX = {POS_W{1'b1}};
+  localparam SEG1_DW_N = DW_N - SEG_DW;
+  localparam SEG1_AT = SEG_DW % DW_N;
+  localparam [LANE_W-1:0] BEAT_LANES = DW_N[LANE_W-1:0];
+  localparam [LANE_W-1:0] SEG1_LANES = SEG1_DW_N[LANE_W-1:0];
+  localparam [LDW-1:0] SEG1_FIRST = SEG1_AT[LDW-1:0];
+  localparam [LANE_W-1:0] AAD_FIRST = 2;
+  localparam [LDW-1:0] AAD_LANE0 = 2;
+  localparam [LDW-1:0] AAD_LANE1 = SEG1_FIRST + AAD_LANE0;
+  localparam [8:0] STREAM_LIMIT = STREAM_N;
+
+  // --------------------------------------------------------------------------
+  // Record layout
+  // --------------------------------------------------------------------------
   localparam R_MSG = 0;
   localparam R_PFX = 1;
   localparam R_H4 = 2;
@@ -138,242 +157,378 @@ module spk_rx_stream_in #(
   localparam S_RXTAG = S_LKC + 3;
   localparam S_REC = S_RXTAG + 128;
 
-  // --------------------------------------------------------------------------
-  // Header decode per segment
-  // --------------------------------------------------------------------------
-  reg     [REC_W-1:0] rec_new[0:SEG_N-1];
-  reg     [     63:0] ctr_new[0:SEG_N-1];
-  integer             s;
+  // discard flag of prefix DW0
+  localparam [31:0] PFX_DISC_CLEAR = 32'hFFEF_FFFF;
 
-  always @* begin
-    for (s = 0; s < SEG_N; s = s + 1) begin : decode
-      // the record also carries fields for the router and the error log
-      /* verilator lint_off UNUSEDSIGNAL */
-      reg [HW-1:0] h;
-      reg [3:0] kind;
-      reg [1:0] disp;
-      reg [1:0] dest;
-      reg [10:0] len;
-      reg [1:0] cls;
-      reg pfx_ok;
-      reg [31:0] addr;
-      reg [63:0] addr64;
-      reg [FUNC_W-1:0] func;
-      reg [10:0] len3;
-      reg [2:0] attr;
-      reg [7:0] stream8;
-      reg [6:0] laddr;
-      /* verilator lint_on UNUSEDSIGNAL */
-      h = rtr_hdr[s*HW+:HW];
-      attr = h[`SPK_HDR_ATTR];
-      stream8 = h[`SPK_HDR_STREAM];
-      laddr = h[`SPK_HDR_LADDR];
-      kind = h[`SPK_HDR_KIND];
-      disp = rtr_disp[2*s+:2];
-      dest = rtr_dest[2*s+:2];
-      func = rtr_func[s*FUNC_W+:FUNC_W];
-      len = (h[`SPK_HDR_LEN] == 10'd0) ? 11'd1024 : {1'b0, h[`SPK_HDR_LEN]};
-      len3 = len + 11'd3;
+  // --------------------------------------------------------------------------
+  // Decode functions
+  // --------------------------------------------------------------------------
+  // Engine record of one TLP header
+  // The header also carries fields for the router and the error log.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [REC_W-1:0] header_record;
+    input [HW-1:0] hdr;
+    input [1:0] disp;
+    input [1:0] dest;
+    input [FUNC_W-1:0] func;
+    input [ROW_W-1:0] row;
+    reg [3:0] kind;
+    reg [10:0] len;
+    reg [10:0] len_round;
+    reg [7:0] stream;
+    reg [2:0] attr;
+    reg [6:0] low_addr;
+    reg [63:0] addr;
+    reg [31:0] bar_mask;
+    reg prefix_ok;
+    reg disc;
+    reg [1:0] cls;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      kind = hdr[`SPK_HDR_KIND];
+      stream = hdr[`SPK_HDR_STREAM];
+      attr = hdr[`SPK_HDR_ATTR];
+      low_addr = hdr[`SPK_HDR_LADDR];
+      addr = hdr[`SPK_HDR_ADDR];
+      len = (hdr[`SPK_HDR_LEN] == 10'd0) ? 11'd1024 : {1'b0, hdr[`SPK_HDR_LEN]};
+      len_round = len + 11'd3;
+
       // a stream number beyond the build is never looked up
-      pfx_ok = h[`SPK_HDR_PFX] && !h[`SPK_HDR_BAD] && ({24'd0, stream8} < STREAM_N);
+      prefix_ok = hdr[`SPK_HDR_PFX] && !hdr[`SPK_HDR_BAD] && ({1'b0, stream} < STREAM_LIMIT);
+      disc = prefix_ok && hdr[`SPK_HDR_DISC];
+
       cls = CLS_DROP;
-      if (disp == `SPK_DISP_DELIVER && !h[`SPK_HDR_BAD] && (pfx_ok || !h[`SPK_HDR_PFX])) begin
+      if (disp == `SPK_DISP_DELIVER && !hdr[`SPK_HDR_BAD] && (prefix_ok || !hdr[`SPK_HDR_PFX])) begin
         if (dest == `SPK_DEST_POSTED && kind == `SPK_KIND_MWR) cls = CLS_P;
         if (dest == `SPK_DEST_NONPOSTED && kind == `SPK_KIND_MRD) cls = CLS_NP;
         if (dest == `SPK_DEST_CPL && (kind == `SPK_KIND_CPL || kind == `SPK_KIND_CPLD))
           cls = CLS_CPL;
       end
+
       // BAR offset: 1 MiB PF aperture, 64 KiB per VF
-      addr64 = h[`SPK_HDR_ADDR];
-      addr = addr64[31:0] & ((func == {FUNC_W{1'b0}}) ? 32'h000F_FFFF : 32'h0000_FFFF);
-      rec_new[s] = {REC_W{1'b0}};
-      rec_new[s][R_MSG] = pfx_ok;
-      rec_new[s][R_PFX] = h[`SPK_HDR_PFX];
-      rec_new[s][R_H4] = h[`SPK_HDR_H4];
-      rec_new[s][R_DATA] = h[`SPK_HDR_DATA];
-      rec_new[s][R_DISC] = pfx_ok && h[`SPK_HDR_DISC];
-      rec_new[s][R_CAND] = (cls == CLS_P || cls == CLS_CPL) && h[`SPK_HDR_DATA] &&
-          !(pfx_ok && h[`SPK_HDR_DISC]);
-      rec_new[s][R_CLS+:2] = cls;
-      rec_new[s][R_CRP] = (kind == `SPK_KIND_MWR) || (kind == `SPK_KIND_MSG) ||
+      bar_mask = (func == {FUNC_W{1'b0}}) ? 32'h000F_FFFF : 32'h0000_FFFF;
+
+      header_record = {REC_W{1'b0}};
+      header_record[R_MSG] = prefix_ok;
+      header_record[R_PFX] = hdr[`SPK_HDR_PFX];
+      header_record[R_H4] = hdr[`SPK_HDR_H4];
+      header_record[R_DATA] = hdr[`SPK_HDR_DATA];
+      header_record[R_DISC] = disc;
+      header_record[R_CAND] = (cls == CLS_P || cls == CLS_CPL) && hdr[`SPK_HDR_DATA] && !disc;
+      header_record[R_CLS+:2] = cls;
+      header_record[R_CRP] = (kind == `SPK_KIND_MWR) || (kind == `SPK_KIND_MSG) ||
           (kind == `SPK_KIND_MSGD) || (kind == `SPK_KIND_UNSUP_P);
-      rec_new[s][R_CRNP] = (kind == `SPK_KIND_MRD) || (kind == `SPK_KIND_UNSUP_NP) ||
+      header_record[R_CRNP] = (kind == `SPK_KIND_MRD) || (kind == `SPK_KIND_UNSUP_NP) ||
           (kind == `SPK_KIND_CFGRD) || (kind == `SPK_KIND_CFGWR);
-      rec_new[s][R_CRD+:9] = h[`SPK_HDR_DATA] ? len3[10:2] : 9'd0;
-      rec_new[s][R_REQ] = (cls == CLS_P) || (cls == CLS_NP);
-      rec_new[s][R_RO] = attr[`SPK_ATTR_RO];
-      rec_new[s][R_LEN+:11] = len;
-      rec_new[s][R_FBE+:4] = h[`SPK_HDR_FBE];
-      rec_new[s][R_LBE+:4] = h[`SPK_HDR_LBE];
-      rec_new[s][R_ADDR+:32] = addr;
-      rec_new[s][R_REQID+:16] = h[`SPK_HDR_REQID];
-      rec_new[s][R_TAG+:8] = h[`SPK_HDR_TAG];
-      rec_new[s][R_ATTR+:3] = h[`SPK_HDR_ATTR];
-      rec_new[s][R_TC+:3] = h[`SPK_HDR_TC];
-      rec_new[s][R_FUNC+:FUNC_W] = func;
-      rec_new[s][R_STREAM+:STREAM_W] = stream8[STREAM_W-1:0];
-      rec_new[s][R_KEY+:KEY_W] = {stream8[STREAM_W-1:0], h[`SPK_HDR_SUB], h[`SPK_HDR_KSET]};
-      rec_new[s][R_ROW+:ROW_W] = rtr_cpl_row[s*ROW_W+:ROW_W];
-      rec_new[s][R_T+:LDW] = (cls == CLS_CPL) ? laddr[LDW+1:2] : {LDW{1'b0}};
-      ctr_new[s] = h[`SPK_HDR_CTR];
+      header_record[R_CRD+:9] = hdr[`SPK_HDR_DATA] ? len_round[10:2] : 9'd0;
+      header_record[R_REQ] = (cls == CLS_P) || (cls == CLS_NP);
+      header_record[R_RO] = attr[`SPK_ATTR_RO];
+      header_record[R_LEN+:11] = len;
+      header_record[R_FBE+:4] = hdr[`SPK_HDR_FBE];
+      header_record[R_LBE+:4] = hdr[`SPK_HDR_LBE];
+      header_record[R_ADDR+:32] = addr[31:0] & bar_mask;
+      header_record[R_REQID+:16] = hdr[`SPK_HDR_REQID];
+      header_record[R_TAG+:8] = hdr[`SPK_HDR_TAG];
+      header_record[R_ATTR+:3] = attr;
+      header_record[R_TC+:3] = hdr[`SPK_HDR_TC];
+      header_record[R_FUNC+:FUNC_W] = func;
+      header_record[R_STREAM+:STREAM_W] = stream[STREAM_W-1:0];
+      header_record[R_KEY+:KEY_W] = {stream[STREAM_W-1:0], hdr[`SPK_HDR_SUB], hdr[`SPK_HDR_KSET]};
+      header_record[R_ROW+:ROW_W] = row;
+      header_record[R_T+:LDW] = (cls == CLS_CPL) ? low_addr[LDW+1:2] : {LDW{1'b0}};
     end
-  end
+  endfunction
+
+  // A stream frame that ends in the segment it starts in is shorter than any
+  // stream TLP. It is dropped without decryption, which also keeps to one
+  // message start per beat.
+  function [REC_W-1:0] drop_message;
+    input [REC_W-1:0] rec;
+    begin
+      drop_message = rec;
+      drop_message[R_MSG] = 1'b0;
+      drop_message[R_CAND] = 1'b0;
+      drop_message[R_DISC] = 1'b0;
+    end
+  endfunction
+
+  // frame position of the first payload DW, after prefix and header
+  function [POS_W-1:0] payload_start;
+    input [REC_W-1:0] rec;
+    begin
+      payload_start = {{(POS_W - 3) {1'b0}}, (rec[R_PFX] ? 3'd3 : 3'd0) + (rec[R_H4] ? 3'd4 : 3'd3)};
+    end
+  endfunction
+
+  function [POS_W-1:0] payload_dws;
+    input [REC_W-1:0] rec;
+    begin
+      payload_dws = rec[R_DATA] ? rec[R_LEN+:11] : {POS_W{1'b0}};
+    end
+  endfunction
+
+  // Lanes of a context, counted from its first lane, that lie before frame
+  // position pos. The context's first lane holds frame position first.
+  function [LANE_W-1:0] lanes_before;
+    input [POS_W-1:0] pos;
+    input [POS_W-1:0] first;
+    reg [POS_W-1:0] distance;
+    begin
+      distance = pos - first;
+      if (pos <= first) lanes_before = {LANE_W{1'b0}};
+      else if (distance >= {{(POS_W - LANE_W) {1'b0}}, BEAT_LANES}) lanes_before = BEAT_LANES;
+      else lanes_before = distance[LANE_W-1:0];
+    end
+  endfunction
+
+  // lanes from up to, not including, to
+  function [DW_N-1:0] lane_run;
+    input [LANE_W-1:0] from;
+    input [LANE_W-1:0] to;
+    begin
+      lane_run = ({DW_N{1'b1}} << from) & ~({DW_N{1'b1}} << to);
+    end
+  endfunction
+
+  function [LANE_W-1:0] lane_min;
+    input [LANE_W-1:0] a;
+    input [LANE_W-1:0] b;
+    begin
+      lane_min = (a < b) ? a : b;
+    end
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [63:0] header_counter;
+    input [HW-1:0] hdr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      header_counter = hdr[`SPK_HDR_CTR];
+    end
+  endfunction
+
+  function [LDW-1:0] pointer_lane;
+    input [2:0] pointer;
+    begin
+      pointer_lane = {LDW{1'b0}};
+      pointer_lane[2:0] = pointer;
+    end
+  endfunction
+
+  // beat data with one DW replaced when enabled
+  function [DATA_W-1:0] put_dw;
+    input [DATA_W-1:0] data;
+    input enable;
+    input [LDW-1:0] lane;
+    input [31:0] dw;
+    begin
+      put_dw = data;
+      if (enable) put_dw[32*lane+:32] = dw;
+    end
+  endfunction
+
+  function [31:0] lane_dw;
+    input [DATA_W-1:0] data;
+    input [LDW-1:0] lane;
+    begin
+      lane_dw = data[32*lane+:32];
+    end
+  endfunction
 
   // --------------------------------------------------------------------------
-  // Open TLP tracker
+  // Header records per segment
   // --------------------------------------------------------------------------
-  reg                  open_valid_reg;
-  reg     [ REC_W-1:0] open_rec_reg;
-  reg     [      12:0] open_pos_reg;
-  reg     [   LDW-1:0] open_p_reg;
-  reg     [     127:0] open_tag_reg;
+  wire [REC_W-1:0] rec_new[0:SEG_N-1];
+  wire [     63:0] ctr_new[0:SEG_N-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < SEG_N; g = g + 1) begin : g_seg
+      assign rec_new[g] = header_record(
+          rtr_hdr[g*HW+:HW],
+          rtr_disp[2*g+:2],
+          rtr_dest[2*g+:2],
+          rtr_func[g*FUNC_W+:FUNC_W],
+          rtr_cpl_row[g*ROW_W+:ROW_W]
+      );
+      assign ctr_new[g] = header_counter(rtr_hdr[g*HW+:HW]);
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Contexts of the arriving beat
   // --------------------------------------------------------------------------
-  // Context 0 owns segment 0 (and segment 1 unless a TLP starts there),
-  // context 1 is a TLP starting in segment 1.
-  reg     [ REC_W-1:0] c_rec          [0:1];
-  reg                  c_val          [0:1];
-  reg                  c_new          [0:1];
-  reg                  c_end          [0:1];
-  integer              c_lo           [0:1];
-  integer              c_hi           [0:1];
-  integer              c_base         [0:1];
-  integer              c_ps           [0:1];
-  integer              c_pl           [0:1];
-  reg     [   LDW-1:0] c_p            [0:1];
-  reg     [   LDW-1:0] c_q            [0:1];
-  reg     [     LDW:0] c_n            [0:1];
-  reg     [   LDW-1:0] c_sh           [0:1];
-  reg                  c_two          [0:1];
-  reg     [     127:0] c_tag          [0:1];
-  reg                  c_act          [0:1];
-  reg                  c_bad          [0:1];
-  reg                  c_short        [0:1];
-  reg                  c_cut          [0:1];
-  reg     [      10:0] c_rem          [0:1];
-  reg     [      10:0] c_aadrem       [0:1];
+  // Context 0 is the open TLP or one starting in segment 0, and owns the
+  // whole beat unless a TLP starts in segment 1, which is context 1. Lanes of
+  // a context count from its first lane, DW 0 or DW 8 of the beat.
+  reg               open_valid_reg;
+  reg  [ REC_W-1:0] open_rec_reg;
+  reg  [ POS_W-1:0] open_pos_reg;
+  reg  [   LDW-1:0] open_p_reg;
+  reg  [     127:0] open_tag_reg;
 
-  reg     [DATA_W-1:0] beat_data;
-  reg     [  DW_N-1:0] dw_aad         [0:1];
-  reg     [  DW_N-1:0] dw_text        [0:1];
-  reg                  split;
-  reg                  msg_here;
-  reg                  msg_ctx;
-  integer i, k, c;
-  /* verilator lint_off UNUSEDSIGNAL */
-  integer open_next_pos;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ REC_W-1:0] ctx_rec_in    [0:1];
+  wire              ctx_val       [0:1];
+  wire              ctx_new       [0:1];
+  wire              ctx_end       [0:1];
+  wire              ctx_bad_in    [0:1];
+  wire              ctx_start_seg [0:1];
+  wire [ POS_W-1:0] ctx_first     [0:1];
+  wire [   LDW-1:0] ctx_last      [0:1];
+  wire [LANE_W-1:0] ctx_lanes     [0:1];
+  wire [DATA_W-1:0] ctx_data      [0:1];
 
-  always @* begin
-    // context 0
-    c_val[0]  = rtr_sop[0] || open_valid_reg;
-    c_new[0]  = rtr_sop[0];
-    c_rec[0]  = rtr_sop[0] ? rec_new[0] : open_rec_reg;
-    c_base[0] = rtr_sop[0] ? 0 : {19'd0, open_pos_reg};
-    c_lo[0]   = 0;
-    c_end[0]  = rtr_eop[0];
-    c_bad[0]  = rtr_eop[0] && rtr_bad[0];
-    c_bad[1]  = 1'b0;
-    c_hi[0]   = rtr_eop[0] ? {29'd0, rtr_eop_ptr[2:0]} : DW_N - 1;
-    c_val[1]  = 1'b0;
-    c_new[1]  = 1'b0;
-    c_rec[1]  = rec_new[SEG_N-1];
-    c_base[1] = -8;
-    c_lo[1]   = 8;
-    c_end[1]  = 1'b0;
-    c_hi[1]   = DW_N - 1;
-    if (SEG_N > 1) begin
-      c_bad[1] = rtr_bad[SEG_N-1];
-      if (!rtr_eop[0]) begin
-        c_end[0] = rtr_eop[SEG_N-1];
-        c_bad[0] = rtr_bad[SEG_N-1];
-        c_hi[0]  = rtr_eop[SEG_N-1] ? 8 + {29'd0, rtr_eop_ptr[3*SEG_N-1-:3]} : DW_N - 1;
-      end
-      c_val[1] = rtr_sop[SEG_N-1];
-      c_new[1] = rtr_sop[SEG_N-1];
-      c_end[1] = rtr_eop[SEG_N-1];
-      c_hi[1]  = rtr_eop[SEG_N-1] ? 8 + {29'd0, rtr_eop_ptr[3*SEG_N-1-:3]} : DW_N - 1;
-      if (!rtr_sop[0] && !open_valid_reg) c_val[0] = 1'b0;
+  assign ctx_val[0]    = rtr_sop[0] || open_valid_reg;
+  assign ctx_new[0]    = rtr_sop[0];
+  assign ctx_rec_in[0] = rtr_sop[0] ? rec_new[0] : open_rec_reg;
+  assign ctx_first[0]  = rtr_sop[0] ? {POS_W{1'b0}} : open_pos_reg;
+  assign ctx_lanes[0]  = BEAT_LANES;
+  assign ctx_data[0]   = rtr_data;
+
+  generate
+    if (SEG_N > 1) begin : g_two_seg
+      assign ctx_end[0] = rtr_eop[0] || rtr_eop[1];
+      assign ctx_bad_in[0] = rtr_eop[0] ? rtr_bad[0] : rtr_bad[1];
+      assign ctx_start_seg[0] = rtr_eop[0];
+      assign ctx_last[0] = rtr_eop[0] ? pointer_lane(rtr_eop_ptr[2:0]) :
+          rtr_eop[1] ? SEG1_FIRST + pointer_lane(rtr_eop_ptr[5:3]) : {LDW{1'b1}};
+
+      assign ctx_val[1] = rtr_sop[1];
+      assign ctx_new[1] = rtr_sop[1];
+      assign ctx_rec_in[1] = rec_new[1];
+      assign ctx_first[1] = {POS_W{1'b0}};
+      assign ctx_end[1] = rtr_eop[1];
+      assign ctx_bad_in[1] = rtr_bad[1];
+      assign ctx_start_seg[1] = 1'b1;
+      assign ctx_last[1] = rtr_eop[1] ? pointer_lane(rtr_eop_ptr[5:3]) : SEG1_FIRST - 1'b1;
+      assign ctx_lanes[1] = SEG1_LANES;
+      assign ctx_data[1] = rtr_data >> (32 * SEG_DW);
+    end else begin : g_one_seg
+      assign ctx_end[0] = rtr_eop[0];
+      assign ctx_bad_in[0] = rtr_eop[0] && rtr_bad[0];
+      assign ctx_start_seg[0] = rtr_eop[0];
+      assign ctx_last[0] = rtr_eop[0] ? pointer_lane(rtr_eop_ptr[2:0]) : {LDW{1'b1}};
+
+      assign ctx_val[1] = 1'b0;
+      assign ctx_new[1] = 1'b0;
+      assign ctx_rec_in[1] = {REC_W{1'b0}};
+      assign ctx_first[1] = {POS_W{1'b0}};
+      assign ctx_end[1] = 1'b0;
+      assign ctx_bad_in[1] = 1'b0;
+      assign ctx_start_seg[1] = 1'b0;
+      assign ctx_last[1] = {LDW{1'b0}};
+      assign ctx_lanes[1] = {LANE_W{1'b0}};
+      assign ctx_data[1] = {DATA_W{1'b0}};
     end
+  endgenerate
 
-    // A stream frame that ends in the segment it starts in is shorter than
-    // any stream TLP. It is dropped without decryption, which also keeps to one
-    // message start per beat.
-    for (c = 0; c < 2; c = c + 1) begin
-      if (c_val[c] && c_new[c] && c_end[c] && (c == 1 || rtr_eop[0]) && c_rec[c][R_MSG]) begin
-        c_rec[c][R_MSG]  = 1'b0;
-        c_rec[c][R_CAND] = 1'b0;
-        c_rec[c][R_DISC] = 1'b0;
-        c_bad[c]         = 1'b1;
+  // --------------------------------------------------------------------------
+  // Regions, payload count, row lane and tag per context
+  // --------------------------------------------------------------------------
+  wire [ REC_W-1:0] c_rec      [0:1];
+  wire              c_bad      [0:1];
+  wire              c_start    [0:1];
+  wire              c_act      [0:1];
+  wire              c_cut      [0:1];
+  wire              c_short    [0:1];
+  wire              c_two      [0:1];
+  wire [LANE_W-1:0] c_n        [0:1];
+  wire [   LDW-1:0] c_p        [0:1];
+  wire [   LDW-1:0] c_q        [0:1];
+  wire [   LDW-1:0] c_sh       [0:1];
+  wire [      10:0] c_rem      [0:1];
+  wire [     127:0] c_tag      [0:1];
+  wire [  DW_N-1:0] dw_aad     [0:1];
+  wire [  DW_N-1:0] dw_text    [0:1];
+  wire [      95:0] c_iv       [0:1];
+  wire [ POS_W-1:0] c_next_pos [0:1];
+
+  genvar k;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ctx
+      localparam [LDW-1:0] FIRST_LANE = (g == 0) ? {LDW{1'b0}} : SEG1_FIRST;
+
+      wire tiny = ctx_val[g] && ctx_new[g] && ctx_end[g] && ctx_start_seg[g] &&
+          ctx_rec_in[g][R_MSG];
+      wire [REC_W-1:0] rec = tiny ? drop_message(ctx_rec_in[g]) : ctx_rec_in[g];
+      wire [POS_W-1:0] first = ctx_first[g];
+      wire msg = ctx_val[g] && rec[R_MSG];
+      wire ends = ctx_val[g] && ctx_end[g];
+
+      // payload positions in the frame and in the context
+      wire [POS_W-1:0] start = payload_start(rec);
+      wire [POS_W-1:0] stop = start + payload_dws(rec);
+      wire [LANE_W-1:0] span = {1'b0, ctx_last[g]} + 1'b1;
+      wire [LANE_W-1:0] text_from = lanes_before(start, first);
+      wire [LANE_W-1:0] text_to = lanes_before(stop, first);
+
+      // payload DWs of the beat and their place in the row
+      wire [LANE_W-1:0] count = lane_min(text_to, span) - lane_min(text_from, span);
+      wire [LDW-1:0] lane = ctx_new[g] ? rec[R_T+:LDW] : open_p_reg;
+      wire [LANE_W-1:0] fill = {1'b0, lane} + count;
+
+      // frame and beat ends against the end of the message
+      wire [POS_W:0] frame_end = {1'b0, first} + {{(POS_W + 1 - LANE_W) {1'b0}}, span};
+      wire [POS_W:0] beat_end = {1'b0, first} + {{(POS_W + 1 - LANE_W) {1'b0}}, ctx_lanes[g]};
+      wire [POS_W-1:0] rest = stop - beat_end[POS_W-1:0];
+      wire cut = ends && msg && (frame_end < {1'b0, stop});
+      wire past_beat = beat_end < {1'b0, stop};
+
+      // A frame cut short keeps its message running to the end of the beat
+      wire [LANE_W-1:0] keep_to = cut ? ctx_lanes[g] : span;
+      wire [DW_N-1:0] keep = lane_run({LANE_W{1'b0}}, keep_to);
+      wire [DW_N-1:0] aad_run = lane_run(AAD_FIRST, start[LANE_W-1:0]) & keep;
+      wire [DW_N-1:0] text_run = lane_run(text_from, text_to) & keep;
+
+      assign c_rec[g] = rec;
+      assign c_bad[g] = ctx_bad_in[g] || tiny;
+      assign c_start[g] = msg && ctx_new[g];
+      assign c_act[g] = ends && (rec[R_MSG] || rec[R_CLS+:2] != CLS_DROP);
+      assign c_cut[g] = cut;
+      assign c_short[g] = ends && msg && past_beat;
+      assign c_rem[g] = past_beat ? rest[10:0] : 11'd0;
+      assign c_n[g] = count;
+      assign c_p[g] = lane;
+      assign c_q[g] = fill[LDW-1:0];
+      assign c_two[g] = rec[R_CAND] && ctx_end[g] && (fill > BEAT_LANES);
+      assign c_sh[g] = rec[R_T+:LDW] + first[LDW-1:0] - start[LDW-1:0] - FIRST_LANE;
+      assign dw_aad[g] = c_start[g] ? aad_run << FIRST_LANE : {DW_N{1'b0}};
+      assign dw_text[g] = msg ? text_run << FIRST_LANE : {DW_N{1'b0}};
+      assign c_iv[g] = {ctx_data[g][95:32], ctx_data[g][31:0] & PFX_DISC_CLEAR};
+
+      // Next frame position of a TLP still open after this beat
+      wire [POS_W:0] next_pos = beat_end;
+      assign c_next_pos[g] = next_pos[POS_W] ? POS_MAX : next_pos[POS_W-1:0];
+
+      // tag DWs follow the payload, possibly over two beats
+      for (k = 0; k < 4; k = k + 1) begin : g_tag
+        localparam [POS_W:0] TAG_DW = k;
+        wire [POS_W:0] pos = {1'b0, stop} + TAG_DW;
+        wire [POS_W:0] from_first = pos - {1'b0, first};
+        wire hit = (pos >= {1'b0, first}) && (from_first <= {{(POS_W + 1 - LDW) {1'b0}}, ctx_last[g]});
+        wire [31:0] prior = ctx_new[g] ? 32'd0 : open_tag_reg[32*k+:32];
+        assign c_tag[g][32*k+:32] = hit ? lane_dw(ctx_data[g], from_first[LDW-1:0]) : prior;
       end
     end
+  endgenerate
 
-    // regions, payload count, lane pointer and tag capture
-    beat_data = rtr_data;
-    for (c = 0; c < 2; c = c + 1) begin : ctx_scan
-      integer a, b, pos, sum;
-      c_ps[c] = (c_rec[c][R_PFX] ? 3 : 0) + (c_rec[c][R_H4] ? 4 : 3);
-      c_pl[c] = c_rec[c][R_DATA] ? {21'd0, c_rec[c][R_LEN+:11]} : 0;
-      a = c_ps[c] - c_base[c];
-      if (a < c_lo[c]) a = c_lo[c];
-      b = c_ps[c] + c_pl[c] - c_base[c];
-      if (b > c_hi[c] + 1) b = c_hi[c] + 1;
-      sum = (b > a) ? b - a : 0;
-      c_n[c] = sum[LDW:0];
-      c_p[c] = c_new[c] ? c_rec[c][R_T+:LDW] : open_p_reg;
-      sum = {{(32 - LDW) {1'b0}}, c_p[c]} + {{(31 - LDW) {1'b0}}, c_n[c]};
-      c_q[c] = sum[LDW-1:0];
-      c_two[c] = c_rec[c][R_CAND] && c_end[c] && (sum > DW_N);
-      sum = c_base[c] - c_ps[c] + {{(32 - LDW) {1'b0}}, c_rec[c][R_T+:LDW]};
-      c_sh[c] = sum[LDW-1:0];
-      c_tag[c] = c_new[c] ? 128'd0 : open_tag_reg;
-      for (k = 0; k < 4; k = k + 1) begin
-        pos = c_ps[c] + c_pl[c] + k - c_base[c];
-        if (pos >= c_lo[c] && pos <= c_hi[c] && pos < DW_N) begin
-          c_tag[c][32*k+:32] = rtr_data[32*pos+:32];
-        end
-      end
-      c_act[c] = c_val[c] && c_end[c] && (c_rec[c][R_MSG] || (c_rec[c][R_CLS+:2] != CLS_DROP));
-      // The GCM counts a message's bytes up to the end of the beat it ends in.
-      // A frame cut short leaves the rest to be filled with pad beats.
-      sum = c_ps[c] + c_pl[c] - c_base[c] - DW_N;
-      c_rem[c] = (sum > 0) ? sum[10:0] : 11'd0;
-      sum = c_ps[c] - c_base[c] - DW_N;
-      c_aadrem[c] = (sum > 0) ? sum[10:0] : 11'd0;
-      c_short[c] = c_val[c] && c_end[c] && c_rec[c][R_MSG] && (c_rem[c] != 11'd0);
-      c_cut[c] = c_val[c] && c_end[c] && c_rec[c][R_MSG] && (c_base[c] + c_hi[c] < c_ps[c] + c_pl[c] - 1);
-      dw_aad[c] = {DW_N{1'b0}};
-      dw_text[c] = {DW_N{1'b0}};
-      for (i = 0; i < DW_N; i = i + 1) begin : lane
-        integer x;
-        x = c_base[c] + i;
-        // a frame cut short keeps its message running to the end of the beat
-        if (c_val[c] && c_rec[c][R_MSG] && i >= c_lo[c] && (i <= c_hi[c] || c_cut[c])) begin
-          dw_aad[c][i]  = (x == 2) || (x >= 3 && x < c_ps[c]);
-          dw_text[c][i] = (x >= c_ps[c]) && (x < c_ps[c] + c_pl[c]);
-        end
-      end
-      // prefix DW0 with discard cleared replaces the low counter DW, so the
-      // AAD is one contiguous run
-      if (c_val[c] && c_new[c] && c_rec[c][R_MSG]) begin
-        beat_data[32*(c_lo[c]+2)+:32] = rtr_data[32*c_lo[c]+:32] & 32'hFFEF_FFFF;
-      end
-    end
+  // --------------------------------------------------------------------------
+  // Beat to the GCM
+  // --------------------------------------------------------------------------
+  // Prefix DW0 with the discard flag cleared replaces the low counter DW, so
+  // the AAD is one contiguous run from lane 2.
+  wire [DATA_W-1:0] beat_data = put_dw(
+      put_dw(rtr_data, c_start[0], AAD_LANE0, c_iv[0][31:0]), c_start[1], AAD_LANE1, c_iv[1][31:0]
+  );
 
-    open_next_pos = c_base[0] + DW_N;
-    split = (SEG_N > 1) && c_val[0] && c_val[1] &&
-        ((c_rec[0][R_CAND] && c_rec[1][R_CAND]) || (c_act[0] && c_act[1]) || c_cut[0]);
-    msg_here = 1'b0;
-    msg_ctx = 1'b0;
-    for (c = 0; c < 2; c = c + 1) begin
-      if (c_val[c] && c_new[c] && c_rec[c][R_MSG]) begin
-        msg_here = 1'b1;
-        msg_ctx  = c[0];
-      end
-    end
-  end
+  wire open_second = ctx_val[1] && !ctx_end[1];
+  wire msg_here = c_start[0] || c_start[1];
+  wire msg_ctx = c_start[1];
+
+  // A beat splits into two GCM beats when its two contexts both need a side
+  // record, or the first one's message runs over the second one's lanes.
+  wire split = (SEG_N > 1) && ctx_val[0] && ctx_val[1] &&
+      ((c_rec[0][R_CAND] && c_rec[1][R_CAND]) || (c_act[0] && c_act[1]) || c_cut[0]);
 
   // --------------------------------------------------------------------------
   // Stage 1 register
@@ -394,11 +549,9 @@ module spk_rx_stream_in #(
   reg s1_cact_reg[0:1];
   reg s1_cshort_reg[0:1];
   reg [10:0] s1_crem_reg[0:1];
-  reg [10:0] s1_caadrem_reg[0:1];
   reg pad_reg;
   reg pad_phase1_reg;
   reg [10:0] pad_rem_reg;
-  reg [10:0] pad_aad_reg;
   reg [REC_W-1:0] s1_crec_reg[0:1];
   reg [LDW-1:0] s1_csh_reg[0:1];
   reg [LDW-1:0] s1_cp_reg[0:1];
@@ -430,7 +583,6 @@ module spk_rx_stream_in #(
   wire beat_fire = beat_go && gcm_beat_ready;
   wire ph_short = (ph_c0 && s1_cshort_reg[0]) || (ph_c1 && s1_cshort_reg[1]);
   wire [10:0] ph_rem = ph_c1 && s1_cshort_reg[1] ? s1_crem_reg[1] : s1_crem_reg[0];
-  wire [10:0] ph_aadrem = ph_c1 && s1_cshort_reg[1] ? s1_caadrem_reg[1] : s1_caadrem_reg[0];
   wire pad_last = pad_reg && (pad_rem_reg <= DW_N[10:0]);
   wire s1_free = !s1_valid_reg || (beat_fire && !pad_reg && last_phase && !ph_short) ||
       (beat_fire && pad_last && !pad_phase1_reg);
@@ -516,8 +668,8 @@ module spk_rx_stream_in #(
   wire [63:0] hdr_ctr = ctr_new[(SEG_N>1)?msg_ctx : 1'b0];
   wire [CTR_W-1:0] ctr_low = hdr_ctr[CTR_W-1:0];
   wire ctr_high = (CTR_W < 64) ? |(hdr_ctr & ~{{(64 - CTR_W) {1'b0}}, {CTR_W{1'b1}}}) : 1'b0;
-  localparam [31:0] SOP_BYTE0 = 32'd8;
-  localparam [31:0] SOP_BYTE1 = 32'd40;
+  localparam [$clog2(BYTES)-1:0] SOP_BYTE0 = 4 * AAD_LANE0;
+  localparam [$clog2(BYTES)-1:0] SOP_BYTE1 = 4 * AAD_LANE1;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -578,19 +730,15 @@ module spk_rx_stream_in #(
         s1_msg_ctx_reg <= msg_ctx;
         s1_msg_done_reg <= 1'b0;
         for (e = 0; e < 2; e = e + 1) begin
-          s1_cval_reg[e]   <= c_val[e];
-          s1_cend_reg[e]   <= c_end[e];
-          s1_cnew_reg[e]   <= c_new[e];
+          s1_cval_reg[e]   <= ctx_val[e];
+          s1_cend_reg[e]   <= ctx_end[e];
+          s1_cnew_reg[e]   <= ctx_new[e];
           s1_ctwo_reg[e]   <= c_two[e];
           s1_cact_reg[e]   <= c_act[e];
           s1_cshort_reg[e] <= c_short[e];
         end
         // tracker
-        if (SEG_N > 1 && c_val[1] && !c_end[1]) begin
-          open_valid_reg <= 1'b1;
-        end else begin
-          open_valid_reg <= c_val[0] && !c_end[0];
-        end
+        open_valid_reg <= open_second || (ctx_val[0] && !ctx_end[0]);
       end else if (s1_free) begin
         s1_valid_reg <= 1'b0;
       end
@@ -609,57 +757,49 @@ module spk_rx_stream_in #(
         s1_cn_reg[e] <= c_n[e];
         s1_ctag_reg[e] <= c_tag[e];
         s1_crem_reg[e] <= c_rem[e];
-        s1_caadrem_reg[e] <= c_aadrem[e];
         s1_crec_reg[e][R_BADF] <= c_bad[e];
       end
-      s1_iv_reg <= {
-        rtr_data[32*(c_lo[msg_ctx]+2)+:32],
-        rtr_data[32*(c_lo[msg_ctx]+1)+:32],
-        rtr_data[32*c_lo[msg_ctx]+:32] & 32'hFFEF_FFFF
-      };
+      s1_iv_reg <= c_iv[msg_ctx];
       s1_ctr_reg <= ctr_low;
       s1_ctr_hi_reg <= ctr_high;
       s1_exp_reg <= rd_exp;
       s1_exh_reg <= rd_exh;
-      if (SEG_N > 1 && c_val[1] && !c_end[1]) begin
-        open_rec_reg <= c_rec[1];
-        open_pos_reg <= 13'd8;
-        open_p_reg   <= c_q[1];
-        open_tag_reg <= c_tag[1];
-      end else begin
-        open_rec_reg <= c_rec[0];
-        open_pos_reg <= open_next_pos[12:0];
-        open_p_reg   <= c_q[0];
-        open_tag_reg <= c_tag[0];
-      end
+      open_rec_reg <= c_rec[open_second];
+      open_pos_reg <= c_next_pos[open_second];
+      open_p_reg   <= c_q[open_second];
+      open_tag_reg <= c_tag[open_second];
     end else if (ctr_set_hit_s1 && !s1_msg_done_reg) begin
       s1_exp_reg <= rx_ctr_set_value;
       s1_exh_reg <= 1'b0;
     end
     if (beat_fire && !pad_reg && ph_short) begin
       pad_rem_reg <= ph_rem;
-      pad_aad_reg <= ph_aadrem;
     end else if (beat_fire && pad_reg) begin
       pad_rem_reg <= pad_rem_reg - DW_N[10:0];
-      pad_aad_reg <= (pad_aad_reg > DW_N[10:0]) ? pad_aad_reg - DW_N[10:0] : 11'd0;
     end
   end
 
   // --------------------------------------------------------------------------
   // GCM drive
   // --------------------------------------------------------------------------
-  reg [BYTES-1:0] aad_mask;
-  reg [BYTES-1:0] text_mask;
-  always @* begin
-    for (i = 0; i < DW_N; i = i + 1) begin
-      aad_mask[4*i+:4]  = {4{(ph_c0 && s1_aad_reg[0][i]) || (ph_c1 && s1_aad_reg[1][i])}};
-      text_mask[4*i+:4] = {4{(ph_c0 && s1_text_reg[0][i]) || (ph_c1 && s1_text_reg[1][i])}};
-      if (pad_reg) begin
-        aad_mask[4*i+:4]  = {4{i < pad_aad_reg && i < pad_rem_reg}};
-        text_mask[4*i+:4] = {4{i >= pad_aad_reg && i < pad_rem_reg}};
-      end
+  // pad beats carry zero text up to the length in the message's header
+  wire [LANE_W-1:0] pad_lanes = pad_last ? pad_rem_reg[LANE_W-1:0] : BEAT_LANES;
+  wire [DW_N-1:0] pad_text = lane_run({LANE_W{1'b0}}, pad_lanes);
+  wire [DW_N-1:0] phase_aad = (ph_c0 ? s1_aad_reg[0] : {DW_N{1'b0}}) |
+      (ph_c1 ? s1_aad_reg[1] : {DW_N{1'b0}});
+  wire [DW_N-1:0] phase_text = (ph_c0 ? s1_text_reg[0] : {DW_N{1'b0}}) |
+      (ph_c1 ? s1_text_reg[1] : {DW_N{1'b0}});
+  wire [DW_N-1:0] beat_aad = pad_reg ? {DW_N{1'b0}} : phase_aad;
+  wire [DW_N-1:0] beat_text = pad_reg ? pad_text : phase_text;
+  wire [BYTES-1:0] aad_mask;
+  wire [BYTES-1:0] text_mask;
+
+  generate
+    for (g = 0; g < DW_N; g = g + 1) begin : g_mask
+      assign aad_mask[4*g+:4]  = {4{beat_aad[g]}};
+      assign text_mask[4*g+:4] = {4{beat_text[g]}};
     end
-  end
+  endgenerate
 
   wire [REC_W-1:0] msg_rec = s1_crec_reg[s1_msg_ctx_reg];
   wire [10:0] msg_len = msg_rec[R_LEN+:11];
@@ -677,11 +817,7 @@ module spk_rx_stream_in #(
   assign gcm_beat_aad_mask = aad_mask;
   assign gcm_beat_text_mask = text_mask;
   assign gcm_beat_sop = ph_msg;
-  assign gcm_beat_sop_byte = s1_msg_ctx_reg ? SOP_BYTE1[$clog2(
-      BYTES
-  )-1:0] : SOP_BYTE0[$clog2(
-      BYTES
-  )-1:0];
+  assign gcm_beat_sop_byte = s1_msg_ctx_reg ? SOP_BYTE1 : SOP_BYTE0;
   assign gcm_disc_valid = 1'b0;
   assign gcm_disc = 1'b0;
 
@@ -692,6 +828,7 @@ module spk_rx_stream_in #(
   wire [2:0] lk_cause_fresh = s1_msg_done_reg ? s1_lk_cause_reg : lk_cause_now;
 
   reg [SE_W-1:0] se;
+  integer c;
   reg [1:0] cr_ph_n;
   reg [9:0] cr_pd;
   reg [1:0] cr_nph_n;
@@ -748,7 +885,6 @@ module spk_rx_stream_in #(
   // --------------------------------------------------------------------------
   // Requests entering and lookup failures
   // --------------------------------------------------------------------------
-  genvar g;
   generate
     for (g = 0; g < SEG_N; g = g + 1) begin : g_inc
       assign inc_valid[g] = in_fire && rtr_sop[g] && rec_new[g][R_REQ];
