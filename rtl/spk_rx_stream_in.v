@@ -563,10 +563,18 @@ module spk_rx_stream_in #(
   reg [95:0] s1_iv_reg;
   reg [CTR_W-1:0] s1_ctr_reg;
   reg s1_ctr_hi_reg;
-  reg [CTR_W-1:0] s1_exp_reg;
+  reg s1_exp_fwd_reg;
+  reg [CTR_W-1:0] s1_exp_fwd_value_reg;
   reg s1_exh_reg;
   reg s1_lk_ok_reg;
   reg [2:0] s1_lk_cause_reg;
+
+  // expected counter table flags and the parked increment
+  reg [KEY_N-1:0] exh_reg;
+  reg [KEY_N-1:0] written_reg;
+  reg park_valid_reg;
+  reg [KEY_W-1:0] park_key_reg;
+  reg [CTR_W-1:0] park_value_reg;
 
   // lookup result of the open stream TLP
   reg open_lk_ok_reg;
@@ -579,7 +587,8 @@ module spk_rx_stream_in #(
   wire last_phase = !s1_split_reg || s1_phase_reg;
 
   wire msg_fire = gcm_msg_valid && gcm_msg_ready;
-  wire beat_go = s1_valid_reg && !s1_gap_reg && (!ph_msg || s1_msg_done_reg || gcm_msg_ready);
+  wire msg_go = gcm_msg_ready && !park_valid_reg;
+  wire beat_go = s1_valid_reg && !s1_gap_reg && (!ph_msg || s1_msg_done_reg || msg_go);
   wire beat_fire = beat_go && gcm_beat_ready;
   wire ph_short = (ph_c0 && s1_cshort_reg[0]) || (ph_c1 && s1_cshort_reg[1]);
   wire [10:0] ph_rem = ph_c1 && s1_cshort_reg[1] ? s1_crem_reg[1] : s1_crem_reg[0];
@@ -593,13 +602,14 @@ module spk_rx_stream_in #(
   // --------------------------------------------------------------------------
   // Expected counters
   // --------------------------------------------------------------------------
-  reg [CTR_W-1:0] exp_reg[0:KEY_N-1];
-  reg [KEY_N-1:0] exh_reg;
-
   wire [KEY_W-1:0] s1_key = s1_crec_reg[s1_msg_ctx_reg][R_KEY+:KEY_W];
   wire [STREAM_W-1:0] s1_stream = s1_crec_reg[s1_msg_ctx_reg][R_STREAM+:STREAM_W];
   wire [CTR_W-1:0] s1_ctr_inc = s1_ctr_reg + 1'b1;
   wire s1_ctr_last = &s1_ctr_reg;
+
+  // expected counter of the message in stage 1
+  wire [CTR_W-1:0] ram_rd_data;
+  wire [CTR_W-1:0] s1_exp = s1_exp_fwd_reg ? s1_exp_fwd_value_reg : ram_rd_data;
 
   // lookup, evaluated in the cycle the message enters the GCM
   reg lk_ok_now;
@@ -619,7 +629,7 @@ module spk_rx_stream_in #(
     end else if (s1_exh_reg) begin
       lk_ok_now = 1'b0;
       lk_cause_now = `SPK_SFAIL_EXHAUST;
-    end else if (s1_ctr_hi_reg || s1_ctr_reg != s1_exp_reg) begin
+    end else if (s1_ctr_hi_reg || s1_ctr_reg != s1_exp) begin
       lk_ok_now = 1'b0;
       lk_cause_now = `SPK_SFAIL_COUNTER;
     end
@@ -628,36 +638,88 @@ module spk_rx_stream_in #(
   wire ctr_wr = msg_fire && lk_ok_now;
   wire ctr_set_hit_s1 = rx_ctr_set_valid && (rx_ctr_set_key == s1_key);
 
-  // read for the arriving stream TLP, forwarding this cycle's writes
-  wire [KEY_W-1:0] rd_key = c_rec[msg_ctx][R_KEY+:KEY_W];
-  reg [CTR_W-1:0] rd_exp;
-  reg rd_exh;
-  always @* begin
-    rd_exp = exp_reg[rd_key];
-    rd_exh = exh_reg[rd_key];
-    if (ctr_wr && s1_key == rd_key) begin
-      rd_exp = s1_ctr_inc;
-      rd_exh = s1_ctr_last;
-    end
-    if (rx_ctr_set_valid && rx_ctr_set_key == rd_key) begin
-      rd_exp = rx_ctr_set_value;
-      rd_exh = 1'b0;
+  // Counters sit in a 1R1W register file, with flops for the exhausted flag
+  // and for a written flag, because an entry never written since reset reads
+  // as zero. The key-load start and the message's increment share the write
+  // port. The start goes first and a clashing increment is parked for a
+  // cycle, during which no message is issued.
+  wire inc_wr = ctr_wr && !ctr_set_hit_s1;
+  wire park_hit_set = rx_ctr_set_valid && (rx_ctr_set_key == park_key_reg);
+
+  wire ram_wr_en = rx_ctr_set_valid || park_valid_reg || inc_wr;
+  wire [KEY_W-1:0] ram_wr_key = rx_ctr_set_valid ? rx_ctr_set_key :
+      park_valid_reg ? park_key_reg : s1_key;
+  wire [CTR_W-1:0] ram_wr_value = rx_ctr_set_valid ? rx_ctr_set_value :
+      park_valid_reg ? park_value_reg : s1_ctr_inc;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      park_valid_reg <= 1'b0;
+    end else if (rx_ctr_set_valid && inc_wr) begin
+      park_valid_reg <= 1'b1;
+    end else if (!rx_ctr_set_valid || park_hit_set) begin
+      park_valid_reg <= 1'b0;
     end
   end
+
+  always @(posedge clk) begin
+    if (rx_ctr_set_valid && inc_wr) begin
+      park_key_reg   <= s1_key;
+      park_value_reg <= s1_ctr_inc;
+    end
+  end
+
+  // read for the arriving stream TLP, bypassing writes not yet in the RAM
+  wire [KEY_W-1:0] rd_key = c_rec[msg_ctx][R_KEY+:KEY_W];
+  wire rd_en = in_fire && msg_here;
+  reg rd_fwd;
+  reg [CTR_W-1:0] rd_fwd_value;
+  reg rd_exh;
+
+  always @* begin
+    rd_fwd = 1'b1;
+    rd_fwd_value = {CTR_W{1'b0}};
+    rd_exh = exh_reg[rd_key];
+    if (rx_ctr_set_valid && rx_ctr_set_key == rd_key) begin
+      rd_fwd_value = rx_ctr_set_value;
+      rd_exh = 1'b0;
+    end else if (inc_wr && s1_key == rd_key) begin
+      rd_fwd_value = s1_ctr_inc;
+      rd_exh = s1_ctr_last;
+    end else if (park_valid_reg && park_key_reg == rd_key) begin
+      rd_fwd_value = park_value_reg;
+    end else if (written_reg[rd_key]) begin
+      rd_fwd = 1'b0;
+    end
+  end
+
+
+  spk_ram_1r1w #(
+      .WIDTH(CTR_W),
+      .DEPTH(KEY_N)
+  ) u_expected (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_key),
+      .wr_data(ram_wr_value),
+      .rd_en  (rd_en),
+      .rd_addr(rd_key),
+      .rd_data(ram_rd_data)
+  );
 
   integer e;
   always @(posedge clk) begin
     if (rst) begin
       exh_reg <= {KEY_N{1'b0}};
-      for (e = 0; e < KEY_N; e = e + 1) exp_reg[e] <= {CTR_W{1'b0}};
+      written_reg <= {KEY_N{1'b0}};
     end else begin
-      if (ctr_wr && !ctr_set_hit_s1) begin
-        exp_reg[s1_key] <= s1_ctr_inc;
+      if (inc_wr) begin
         exh_reg[s1_key] <= s1_ctr_last;
+        written_reg[s1_key] <= 1'b1;
       end
       if (rx_ctr_set_valid) begin
-        exp_reg[rx_ctr_set_key] <= rx_ctr_set_value;
         exh_reg[rx_ctr_set_key] <= 1'b0;
+        written_reg[rx_ctr_set_key] <= 1'b1;
       end
     end
   end
@@ -762,14 +824,16 @@ module spk_rx_stream_in #(
       s1_iv_reg <= c_iv[msg_ctx];
       s1_ctr_reg <= ctr_low;
       s1_ctr_hi_reg <= ctr_high;
-      s1_exp_reg <= rd_exp;
+      s1_exp_fwd_reg <= rd_fwd;
+      s1_exp_fwd_value_reg <= rd_fwd_value;
       s1_exh_reg <= rd_exh;
       open_rec_reg <= c_rec[open_second];
       open_pos_reg <= c_next_pos[open_second];
       open_p_reg   <= c_q[open_second];
       open_tag_reg <= c_tag[open_second];
     end else if (ctr_set_hit_s1 && !s1_msg_done_reg) begin
-      s1_exp_reg <= rx_ctr_set_value;
+      s1_exp_fwd_reg <= 1'b1;
+      s1_exp_fwd_value_reg <= rx_ctr_set_value;
       s1_exh_reg <= 1'b0;
     end
     if (beat_fire && !pad_reg && ph_short) begin
@@ -804,7 +868,7 @@ module spk_rx_stream_in #(
   wire [REC_W-1:0] msg_rec = s1_crec_reg[s1_msg_ctx_reg];
   wire [10:0] msg_len = msg_rec[R_LEN+:11];
 
-  assign gcm_msg_valid = s1_valid_reg && ph_msg && !s1_msg_done_reg;
+  assign gcm_msg_valid = s1_valid_reg && ph_msg && !s1_msg_done_reg && !park_valid_reg;
   assign gcm_msg_key = s1_key;
   assign gcm_msg_iv = s1_iv_reg;
   assign gcm_msg_aad_bytes = msg_rec[R_H4] ? 6'd20 : 6'd16;

@@ -249,6 +249,25 @@ module spk_rx_stream_cv_chk #(
 endmodule
 
 // ----------------------------------------------------------------------------
+// Expected counter table write port
+// ----------------------------------------------------------------------------
+module spk_rx_stream_in_chk (
+    input wire clk,
+    input wire rst,
+    input wire park_valid_reg,
+    input wire inc_wr,
+    input wire gcm_msg_valid
+);
+
+  // a parked increment holds message issue, so at most one write waits
+  a_park_holds_issue :
+  assert property (@(posedge clk) disable iff (rst) park_valid_reg |-> !gcm_msg_valid);
+  a_park_single :
+  assert property (@(posedge clk) disable iff (rst) park_valid_reg |-> !inc_wr);
+
+endmodule
+
+// ----------------------------------------------------------------------------
 // Register FIFO
 // ----------------------------------------------------------------------------
 module spk_rx_stream_fifo_chk (
@@ -346,6 +365,14 @@ bind spk_rx_stream_out spk_rx_stream_out_chk u_spk_rx_stream_out_chk (
     .cv_ok             (cv_ok),
     .gcm_out_beat_valid(gcm_out_beat_valid),
     .pend_reg          (pend_reg)
+);
+
+bind spk_rx_stream_in spk_rx_stream_in_chk u_spk_rx_stream_in_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .park_valid_reg(park_valid_reg),
+    .inc_wr        (inc_wr),
+    .gcm_msg_valid (gcm_msg_valid)
 );
 
 bind spk_rx_stream_fifo spk_rx_stream_fifo_chk u_spk_rx_stream_fifo_chk (

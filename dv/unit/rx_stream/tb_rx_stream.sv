@@ -93,6 +93,9 @@ module tb_rx_stream;
   reg  [     STREAM_N-1:0] stream_failed = 0;
   reg  [        KEY_N-1:0] rx_key_valid = 0;
   reg                      rx_ctr_set_valid = 0;
+  reg                      load_valid = 0;
+  reg  [        KEY_W-1:0] load_key = 0;
+  reg  [        CTR_W-1:0] load_value = 0;
   reg  [        KEY_W-1:0] rx_ctr_set_key = 0;
   reg  [        CTR_W-1:0] rx_ctr_set_value = 0;
   wire                     rx_sfail_valid;
@@ -288,9 +291,9 @@ module tb_rx_stream;
       .stream_active         (stream_active),
       .stream_failed         (stream_failed),
       .rx_key_valid          (rx_key_valid),
-      .rx_ctr_set_valid      (rx_ctr_set_valid),
-      .rx_ctr_set_key        (rx_ctr_set_key),
-      .rx_ctr_set_value      (rx_ctr_set_value),
+      .rx_ctr_set_valid      (rx_ctr_set_valid || load_valid),
+      .rx_ctr_set_key        (load_valid ? load_key : rx_ctr_set_key),
+      .rx_ctr_set_value      (load_valid ? load_value : rx_ctr_set_value),
       .rx_sfail_valid        (rx_sfail_valid),
       .rx_sfail_stream       (rx_sfail_stream),
       .rx_sfail_cause        (rx_sfail_cause),
@@ -1050,6 +1053,21 @@ module tb_rx_stream;
     if (!rst && !dut.u_out.vq_empty && !dut.u_out.vd_go) n_tag_wait++;
   end
 
+  // Key loads during traffic: every load_every cycles a counter start is
+  // written for a key of sub-stream 3, which no TLP names, so the results
+  // are unchanged while the loads take the counter table's write port.
+  int load_every;
+  int n_park = 0;
+  always @(posedge clk) begin
+    load_valid <= 1'b0;
+    if (!rst && started && setup_done && load_every > 0 && cycle % load_every == 0) begin
+      load_valid <= 1'b1;
+      load_key <= KEY_W'({$urandom_range(0, STREAM_N - 1), 3'b110});
+      load_value <= CTR_W'({$urandom, $urandom});
+    end
+    if (!rst && dut.u_in.park_valid_reg) n_park++;
+  end
+
   // Link reset in the middle of traffic: everything in flight is discarded,
   // nothing is released afterwards, and the discard counter is kept.
   int link_reset_at;
@@ -1093,6 +1111,7 @@ module tb_rx_stream;
     if (!$value$plusargs("gcm_lat=%d", GCM_LAT)) GCM_LAT = 15;
     if (!$value$plusargs("gcm_gap=%d", GCM_GAP)) GCM_GAP = 2;
     if (!$value$plusargs("link_reset_at=%d", link_reset_at)) link_reset_at = 0;
+    if (!$value$plusargs("load_every=%d", load_every)) load_every = 0;
 `ifdef RX_REAL_GCM
     gcm_name = "real GCM";
 `else
@@ -1162,11 +1181,12 @@ module tb_rx_stream;
     $display("latency: %0d measured, posted max %0d, read max %0d, verdict max %0d (%s)",
              lat_count, lat_max_p, lat_max_n, lat_max_c, gcm_name);
     $display(
-        "paths: %0d split beats, %0d two-row flushes, %0d cycles waiting for a tag, %0d pad beats",
-        n_split, n_two, n_tag_wait, n_pad);
+        "paths: %0d split beats, %0d two-row flushes, %0d cycles waiting for a tag, %0d pad beats, %0d parked counter writes",
+        n_split, n_two, n_tag_wait, n_pad, n_park);
     if (cover_paths == 2) check(n_pad > 0, "pad beats covered");
     if (cover_paths == 1) begin
       check(n_two > 0 && n_tag_wait > 0 && (SEG_N == 1 || n_split > 0), "paths covered");
+      if (load_every > 0) check(n_park > 0, "parked counter write covered");
     end
     $display("RESULT: %s %0d passed, %0d failed", test_name, passed, failed);
     if (failed != 0) $fatal(1, "rx_stream failed");

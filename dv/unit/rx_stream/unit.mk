@@ -14,7 +14,7 @@ RX_STREAM_CASES := mixed errors latency tagfail cplfail slow malformed
 
 # Run options per case: the latency case runs with every ready high and
 # checks each stream TLP against the 20-cycle share of the budget.
-RX_STREAM_OPT_mixed      := +ready=70 +cover=1 +verilator+seed+1
+RX_STREAM_OPT_mixed      := +ready=70 +cover=1 +load_every=5 +verilator+seed+1
 RX_STREAM_OPT_errors     := +ready=60 +verilator+seed+2
 RX_STREAM_OPT_latency    := +ready=100 +gcm_ready=100 +lat_limit=20 +verilator+seed+3
 RX_STREAM_OPT_tagfail    := +ready=80 +verilator+seed+4
