@@ -542,7 +542,20 @@ def scenario_malformed(case, count):
                          extra=rng.randrange(1, 10))
 
 
+def scenario_rate(case, count):
+    """Posted writes and completions of 4 to 256 bytes on every stream, back
+    to back, for the engine's throughput at full rate."""
+    rng = case.rng
+    streams = list(range(case.cfg["stream_n"]))
+    setup_streams(case, streams)
+    for _ in range(count):
+        kind = rng.choice([KIND_MWR, KIND_CPLD])
+        case.tlp(kind, stream=rng.choice(streams), kset=rng.randrange(2),
+                 length=rng.randrange(1, 65), relaxed=rng.randrange(2))
+
+
 SCENARIOS = {
+    "rate": (scenario_rate, 2000),
     "malformed": (scenario_malformed, 200),
     "slow": (scenario_slow, 150),
     "mixed": (scenario_mixed, 400),

@@ -1053,6 +1053,24 @@ module tb_rx_stream;
     if (!rst && !dut.u_out.vq_empty && !dut.u_out.vd_go) n_tag_wait++;
   end
 
+  // Throughput: cycles in which an offered beat is not taken, and cycles
+  // without a beat between the first and the last beat taken
+  int rate_check;
+  int n_stall = 0;
+  int n_taken = 0;
+  int first_taken = -1;
+  int last_taken = 0;
+  always @(posedge clk) begin
+    if (!rst && started && setup_done && rtr_valid) begin
+      if (!rtr_ready) n_stall++;
+      else begin
+        n_taken++;
+        if (first_taken < 0) first_taken = cycle;
+        last_taken = cycle;
+      end
+    end
+  end
+
   // Key loads during traffic: every load_every cycles a counter start is
   // written for a key of sub-stream 3, which no TLP names, so the results
   // are unchanged while the loads take the counter table's write port.
@@ -1112,6 +1130,7 @@ module tb_rx_stream;
     if (!$value$plusargs("gcm_gap=%d", GCM_GAP)) GCM_GAP = 2;
     if (!$value$plusargs("link_reset_at=%d", link_reset_at)) link_reset_at = 0;
     if (!$value$plusargs("load_every=%d", load_every)) load_every = 0;
+    if (!$value$plusargs("rate_check=%d", rate_check)) rate_check = 0;
 `ifdef RX_REAL_GCM
     gcm_name = "real GCM";
 `else
@@ -1183,6 +1202,10 @@ module tb_rx_stream;
     $display(
         "paths: %0d split beats, %0d two-row flushes, %0d cycles waiting for a tag, %0d pad beats, %0d parked counter writes",
         n_split, n_two, n_tag_wait, n_pad, n_park);
+    $display("rate: %0d beats taken in %0d cycles, %0d cycles with a beat refused, %0d idle beats",
+             n_taken, last_taken - first_taken + 1, n_stall,
+             last_taken - first_taken + 1 - n_taken);
+    if (rate_check) check(n_stall == 0, $sformatf("%0d beats refused at full rate", n_stall));
     if (cover_paths == 2) check(n_pad > 0, "pad beats covered");
     if (cover_paths == 1) begin
       check(n_two > 0 && n_tag_wait > 0 && (SEG_N == 1 || n_split > 0), "paths covered");
