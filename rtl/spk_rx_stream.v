@@ -40,6 +40,13 @@ module spk_rx_stream #(
     input  wire                        rtr_cfg_credit,
     input  wire                        rtr_cfg_credit_data,
 
+    // parser beats as the router takes them
+    input wire                        rxp_take,
+    input wire [          DATA_W-1:0] rxp_data,
+    input wire [           SEG_N-1:0] rxp_sop,
+    input wire [           SEG_N-1:0] rxp_eop,
+    input wire [SEG_N*`SPK_HDR_W-1:0] rxp_hdr,
+
     // receive credit return
     output wire       rx_fc_ph_ret,
     output wire [4:0] rx_fc_pd_ret,
@@ -192,6 +199,11 @@ module spk_rx_stream #(
       .rtr_dest            (rtr_dest),
       .rtr_func            (rtr_func),
       .rtr_cpl_row         (rtr_cpl_row),
+      .rxp_take            (rxp_take),
+      .rxp_data            (rxp_data),
+      .rxp_sop             (rxp_sop),
+      .rxp_eop             (rxp_eop),
+      .rxp_hdr             (rxp_hdr),
       .stream_active       (stream_active),
       .stream_failed       (stream_failed),
       .lk_failed           (lk_failed_reg),

@@ -33,6 +33,16 @@ module spk_rx_stream_in #(
     input  wire [    SEG_N*FUNC_W-1:0] rtr_func,
     input  wire [     SEG_N*ROW_W-1:0] rtr_cpl_row,
 
+    // parser beats as the router takes them, of which only the prefix DWs
+    // of each segment are read
+    input wire                        rxp_take,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [          DATA_W-1:0] rxp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [           SEG_N-1:0] rxp_sop,
+    input wire [           SEG_N-1:0] rxp_eop,
+    input wire [SEG_N*`SPK_HDR_W-1:0] rxp_hdr,
+
     // stream state and keys
     input wire [  STREAM_N-1:0] stream_active,
     input wire [  STREAM_N-1:0] stream_failed,
@@ -531,6 +541,91 @@ module spk_rx_stream_in #(
       ((c_rec[0][R_CAND] && c_rec[1][R_CAND]) || (c_act[0] && c_act[1]) || c_cut[0]);
 
   // --------------------------------------------------------------------------
+  // Early GCM descriptors
+  // --------------------------------------------------------------------------
+  // Every stream TLP leaves the router in the order the parser gives it, and
+  // the prefix that names the key and forms the IV is in its first beat. Its
+  // descriptor therefore goes to the GCM as the router takes that beat, so
+  // the round-key reads overlap routing. The lookup checks are made as the
+  // first beat enters the GCM, and a TLP that fails them is decrypted and
+  // verified but never released.
+  localparam D_KEY = 0;
+  localparam D_IV = D_KEY + KEY_W;
+  localparam D_AAD = D_IV + 96;
+  localparam D_TEXT = D_AAD + 6;
+  localparam D_DISC = D_TEXT + 13;
+  localparam D_W = D_DISC + 1;
+  localparam EARLY_N = 8;
+  localparam AHEAD_W = 4;
+
+  function [D_W-1:0] descriptor;
+    input [REC_W-1:0] rec;
+    input [95:0] prefix;
+    begin
+      descriptor = {D_W{1'b0}};
+      descriptor[D_KEY+:KEY_W] = rec[R_KEY+:KEY_W];
+      descriptor[D_IV+:96] = {prefix[95:32], prefix[31:0] & PFX_DISC_CLEAR};
+      descriptor[D_AAD+:6] = rec[R_H4] ? 6'd20 : 6'd16;
+      descriptor[D_TEXT+:13] = rec[R_DATA] ? {rec[R_LEN+:11], 2'b00} : 13'd0;
+      descriptor[D_DISC] = rec[R_DISC];
+    end
+  endfunction
+
+  wire [REC_W-1:0] early_rec[0:1];
+  wire [95:0] early_prefix[0:1];
+  wire early_start[0:1];
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_early
+      if (g < SEG_N) begin : g_seg
+        // a frame that ends in its first segment is never a message
+        assign early_rec[g] = header_record(
+            rxp_hdr[g*HW+:HW], 2'd0, 2'd0, {FUNC_W{1'b0}}, {ROW_W{1'b0}}
+        );
+        assign early_prefix[g] = rxp_data[g*32*SEG_DW+:96];
+        assign early_start[g] = rxp_sop[g] && !rxp_eop[g] && early_rec[g][R_MSG];
+      end else begin : g_none
+        assign early_rec[g] = {REC_W{1'b0}};
+        assign early_prefix[g] = 96'd0;
+        assign early_start[g] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // At most one message starts in a beat, as in the beat decode. A
+  // descriptor goes straight to the GCM when the queue is empty.
+  wire early_new = rxp_take && (early_start[0] || early_start[1]);
+  wire [D_W-1:0] early_data = early_start[1] ? descriptor(early_rec[1], early_prefix[1]) :
+      descriptor(early_rec[0], early_prefix[0]);
+  wire [D_W-1:0] early_head;
+  wire early_empty;
+  wire [D_W-1:0] msg_desc = early_empty ? early_data : early_head;
+  wire early_push = early_new && !(early_empty && gcm_msg_ready);
+  wire early_pop = !early_empty && gcm_msg_ready;
+  // The queue holds the messages between the parser and this stage, which
+  // the bound FIFO checker watches.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire early_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  spk_rx_stream_fifo #(
+      .WIDTH(D_W),
+      .DEPTH(EARLY_N)
+  ) u_early (
+      .clk      (clk),
+      .rst      (rst),
+      .push     (early_push),
+      .push_data(early_data),
+      .pop      (early_pop),
+      .head     (early_head),
+      .empty    (early_empty),
+      .full     (early_full)
+  );
+
+  // descriptors taken by the GCM whose first beat has not gone
+  reg [AHEAD_W-1:0] msg_ahead_reg;
+
+  // --------------------------------------------------------------------------
   // Stage 1 register
   // --------------------------------------------------------------------------
   // Phase 0 carries context 0 (and context 1 unless split), phase 1 carries
@@ -559,15 +654,11 @@ module spk_rx_stream_in #(
   reg [127:0] s1_ctag_reg[0:1];
   reg s1_msg_reg;
   reg s1_msg_ctx_reg;
-  reg s1_msg_done_reg;
-  reg [95:0] s1_iv_reg;
   reg [CTR_W-1:0] s1_ctr_reg;
   reg s1_ctr_hi_reg;
   reg s1_exp_fwd_reg;
   reg [CTR_W-1:0] s1_exp_fwd_value_reg;
   reg s1_exh_reg;
-  reg s1_lk_ok_reg;
-  reg [2:0] s1_lk_cause_reg;
 
   // expected counter table flags and the parked increment
   reg [KEY_N-1:0] exh_reg;
@@ -586,9 +677,13 @@ module spk_rx_stream_in #(
   wire ph_msg = s1_msg_reg && (s1_msg_ctx_reg ? ph_c1 : ph_c0);
   wire last_phase = !s1_split_reg || s1_phase_reg;
 
+  // A message's first beat waits until the GCM has taken its descriptor in
+  // an earlier cycle, which keeps the router's ready out of this beat's
+  // handshake. It also waits for a parked counter write, because its lookup
+  // is made as it goes.
   wire msg_fire = gcm_msg_valid && gcm_msg_ready;
-  wire msg_go = gcm_msg_ready && !park_valid_reg;
-  wire beat_go = s1_valid_reg && !s1_gap_reg && (!ph_msg || s1_msg_done_reg || msg_go);
+  wire msg_issued = msg_ahead_reg != {AHEAD_W{1'b0}};
+  wire beat_go = s1_valid_reg && !s1_gap_reg && (!ph_msg || (msg_issued && !park_valid_reg));
   wire beat_fire = beat_go && gcm_beat_ready;
   wire ph_short = (ph_c0 && s1_cshort_reg[0]) || (ph_c1 && s1_cshort_reg[1]);
   wire [10:0] ph_rem = ph_c1 && s1_cshort_reg[1] ? s1_crem_reg[1] : s1_crem_reg[0];
@@ -635,7 +730,8 @@ module spk_rx_stream_in #(
     end
   end
 
-  wire ctr_wr = msg_fire && lk_ok_now;
+  wire lk_fire = beat_fire && ph_msg;
+  wire ctr_wr = lk_fire && lk_ok_now;
   wire ctr_set_hit_s1 = rx_ctr_set_valid && (rx_ctr_set_key == s1_key);
 
   // Counters sit in a 1R1W register file, with flops for the exhausted flag
@@ -741,10 +837,8 @@ module spk_rx_stream_in #(
       s1_gap_reg <= 1'b0;
       s1_msg_reg <= 1'b0;
       s1_msg_ctx_reg <= 1'b0;
-      s1_msg_done_reg <= 1'b0;
-      s1_lk_ok_reg <= 1'b0;
-      s1_lk_cause_reg <= 3'd0;
       open_valid_reg <= 1'b0;
+      msg_ahead_reg <= {AHEAD_W{1'b0}};
       open_lk_ok_reg <= 1'b0;
       open_lk_cause_reg <= 3'd0;
       pad_reg <= 1'b0;
@@ -761,14 +855,12 @@ module spk_rx_stream_in #(
       // bubble after a context that flushes two rows
       s1_gap_reg <= beat_fire && ((ph_c0 && s1_ctwo_reg[0]) || (ph_c1 && s1_ctwo_reg[1]));
 
-      if (msg_fire) begin
-        s1_msg_done_reg <= 1'b1;
-        s1_lk_ok_reg <= lk_ok_now;
-        s1_lk_cause_reg <= lk_cause_now;
-      end
-      if (beat_fire && ph_msg) begin
-        open_lk_ok_reg <= s1_msg_done_reg ? s1_lk_ok_reg : lk_ok_now;
-        open_lk_cause_reg <= s1_msg_done_reg ? s1_lk_cause_reg : lk_cause_now;
+      if (msg_fire && !lk_fire) msg_ahead_reg <= msg_ahead_reg + 1'b1;
+      if (!msg_fire && lk_fire) msg_ahead_reg <= msg_ahead_reg - 1'b1;
+
+      if (lk_fire) begin
+        open_lk_ok_reg <= lk_ok_now;
+        open_lk_cause_reg <= lk_cause_now;
       end
       if (beat_fire && !pad_reg && !last_phase && !ph_short) begin
         s1_phase_reg <= 1'b1;
@@ -790,7 +882,6 @@ module spk_rx_stream_in #(
         s1_split_reg <= split;
         s1_msg_reg <= msg_here;
         s1_msg_ctx_reg <= msg_ctx;
-        s1_msg_done_reg <= 1'b0;
         for (e = 0; e < 2; e = e + 1) begin
           s1_cval_reg[e]   <= ctx_val[e];
           s1_cend_reg[e]   <= ctx_end[e];
@@ -821,7 +912,6 @@ module spk_rx_stream_in #(
         s1_crem_reg[e] <= c_rem[e];
         s1_crec_reg[e][R_BADF] <= c_bad[e];
       end
-      s1_iv_reg <= c_iv[msg_ctx];
       s1_ctr_reg <= ctr_low;
       s1_ctr_hi_reg <= ctr_high;
       s1_exp_fwd_reg <= rd_fwd;
@@ -831,7 +921,7 @@ module spk_rx_stream_in #(
       open_pos_reg <= c_next_pos[open_second];
       open_p_reg   <= c_q[open_second];
       open_tag_reg <= c_tag[open_second];
-    end else if (ctr_set_hit_s1 && !s1_msg_done_reg) begin
+    end else if (ctr_set_hit_s1) begin
       s1_exp_fwd_reg <= 1'b1;
       s1_exp_fwd_value_reg <= rx_ctr_set_value;
       s1_exh_reg <= 1'b0;
@@ -865,17 +955,14 @@ module spk_rx_stream_in #(
     end
   endgenerate
 
-  wire [REC_W-1:0] msg_rec = s1_crec_reg[s1_msg_ctx_reg];
-  wire [10:0] msg_len = msg_rec[R_LEN+:11];
-
-  assign gcm_msg_valid = s1_valid_reg && ph_msg && !s1_msg_done_reg && !park_valid_reg;
-  assign gcm_msg_key = s1_key;
-  assign gcm_msg_iv = s1_iv_reg;
-  assign gcm_msg_aad_bytes = msg_rec[R_H4] ? 6'd20 : 6'd16;
-  assign gcm_msg_text_bytes = msg_rec[R_DATA] ? {msg_len, 2'b00} : 13'd0;
+  assign gcm_msg_valid = !early_empty || early_new;
+  assign gcm_msg_key = msg_desc[D_KEY+:KEY_W];
+  assign gcm_msg_iv = msg_desc[D_IV+:96];
+  assign gcm_msg_aad_bytes = msg_desc[D_AAD+:6];
+  assign gcm_msg_text_bytes = msg_desc[D_TEXT+:13];
   assign gcm_msg_decrypt = 1'b1;
   assign gcm_msg_late_discard = 1'b0;
-  assign gcm_msg_discard = msg_rec[R_DISC];
+  assign gcm_msg_discard = msg_desc[D_DISC];
   assign gcm_beat_valid = beat_go;
   assign gcm_beat_data = pad_reg ? {DATA_W{1'b0}} : s1_data_reg;
   assign gcm_beat_aad_mask = aad_mask;
@@ -888,8 +975,8 @@ module spk_rx_stream_in #(
   // --------------------------------------------------------------------------
   // Side record
   // --------------------------------------------------------------------------
-  wire lk_ok_fresh = s1_msg_done_reg ? s1_lk_ok_reg : lk_ok_now;
-  wire [2:0] lk_cause_fresh = s1_msg_done_reg ? s1_lk_cause_reg : lk_cause_now;
+  wire lk_ok_fresh = lk_ok_now;
+  wire [2:0] lk_cause_fresh = lk_cause_now;
 
   reg [SE_W-1:0] se;
   integer c;
@@ -956,7 +1043,7 @@ module spk_rx_stream_in #(
     end
   endgenerate
 
-  assign lk_evt_valid = msg_fire && !lk_ok_now && (lk_cause_now != `SPK_SFAIL_INACTIVE) &&
+  assign lk_evt_valid = lk_fire && !lk_ok_now && (lk_cause_now != `SPK_SFAIL_INACTIVE) &&
       (lk_cause_now != `SPK_SFAIL_NONE);
   assign lk_evt_stream = s1_stream;
   assign lk_evt_cause = lk_cause_now;

@@ -599,6 +599,9 @@ module spk_top #(
       .rtr_rx_busy        (rtr_rx_busy)
   );
 
+  // the receive stream engine sees each parser beat as the router takes it
+  wire rxs_rxp_take = rxp_valid && rxp_ready;
+
   spk_rx_stream #(
       .DATA_W(DATA_W),
       .SEG_N(SEG_N),
@@ -627,6 +630,11 @@ module spk_top #(
       .rtr_cpl_row           (rtr_cpl_row),
       .rtr_cfg_credit        (rtr_cfg_credit),
       .rtr_cfg_credit_data   (rtr_cfg_credit_data),
+      .rxp_take              (rxs_rxp_take),
+      .rxp_data              (rxp_data),
+      .rxp_sop               (rxp_sop),
+      .rxp_eop               (rxp_eop),
+      .rxp_hdr               (rxp_hdr),
       .rx_fc_ph_ret          (rx_fc_ph_ret),
       .rx_fc_pd_ret          (rx_fc_pd_ret),
       .rx_fc_nph_ret         (rx_fc_nph_ret),

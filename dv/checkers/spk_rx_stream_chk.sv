@@ -256,14 +256,22 @@ module spk_rx_stream_in_chk (
     input wire rst,
     input wire park_valid_reg,
     input wire inc_wr,
-    input wire gcm_msg_valid
+    input wire lk_fire,
+    input wire gcm_beat_valid,
+    input wire gcm_beat_sop,
+    input wire [3:0] msg_ahead_reg
 );
 
-  // a parked increment holds message issue, so at most one write waits
-  a_park_holds_issue :
-  assert property (@(posedge clk) disable iff (rst) park_valid_reg |-> !gcm_msg_valid);
+  // a parked increment holds the next lookup, so at most one write waits
+  a_park_holds_lookup :
+  assert property (@(posedge clk) disable iff (rst) park_valid_reg |-> !lk_fire);
   a_park_single :
   assert property (@(posedge clk) disable iff (rst) park_valid_reg |-> !inc_wr);
+
+  // a message's first beat follows its descriptor by a cycle at least
+  a_descriptor_first :
+  assert property (@(posedge clk) disable iff (rst) gcm_beat_valid && gcm_beat_sop |->
+                   msg_ahead_reg != 4'd0);
 
 endmodule
 
@@ -297,7 +305,7 @@ bind spk_rx_stream spk_rx_stream_chk #(
     .PA_W  (PA_W)
 ) u_spk_rx_stream_chk (
     .clk               (clk),
-    .rst               (rst),
+    .rst               (flush),
     .rtr_valid         (rtr_valid),
     .rtr_ready         (rtr_ready),
     .gcm_msg_valid     (gcm_msg_valid),
@@ -372,7 +380,10 @@ bind spk_rx_stream_in spk_rx_stream_in_chk u_spk_rx_stream_in_chk (
     .rst           (rst),
     .park_valid_reg(park_valid_reg),
     .inc_wr        (inc_wr),
-    .gcm_msg_valid (gcm_msg_valid)
+    .lk_fire       (lk_fire),
+    .gcm_beat_valid(gcm_beat_valid),
+    .gcm_beat_sop  (gcm_beat_sop),
+    .msg_ahead_reg (msg_ahead_reg)
 );
 
 bind spk_rx_stream_fifo spk_rx_stream_fifo_chk u_spk_rx_stream_fifo_chk (

@@ -82,6 +82,11 @@ module tb_rx_stream;
   reg  [ SEG_N*FUNC_W-1:0] rtr_func;
   reg  [  SEG_N*ROW_W-1:0] rtr_cpl_row;
   reg                      rtr_cfg_credit = 0;
+  reg                      rxp_take = 0;
+  reg  [       DATA_W-1:0] rxp_data;
+  reg  [        SEG_N-1:0] rxp_sop;
+  reg  [        SEG_N-1:0] rxp_eop;
+  reg  [     SEG_N*HW-1:0] rxp_hdr;
   reg                      rtr_cfg_credit_data = 0;
 
   wire                     rx_fc_ph_ret;
@@ -284,6 +289,11 @@ module tb_rx_stream;
       .rtr_cpl_row           (rtr_cpl_row),
       .rtr_cfg_credit        (rtr_cfg_credit),
       .rtr_cfg_credit_data   (rtr_cfg_credit_data),
+      .rxp_take              (rxp_take),
+      .rxp_data              (rxp_data),
+      .rxp_sop               (rxp_sop),
+      .rxp_eop               (rxp_eop),
+      .rxp_hdr               (rxp_hdr),
       .rx_fc_ph_ret          (rx_fc_ph_ret),
       .rx_fc_pd_ret          (rx_fc_pd_ret),
       .rx_fc_nph_ret         (rx_fc_nph_ret),
@@ -639,26 +649,37 @@ module tb_rx_stream;
   // --------------------------------------------------------------------------
   int beat_idx = 0;
   int gap_left = 0;
-  bit driving = 0;
   bit started = 0;
   bit setup_done = 0;
   int acc_p[int];
   int acc_c[int];
   int acc_n[int];
 
+  // The router model takes a beat from the parser side, shown to the engine
+  // on rxp_*, and offers it on rtr_* router_lat cycles later. It holds at
+  // most router_lat + 1 beats, so it runs at full rate.
+  int router_lat;
+  int pipe_idx[$];
+  int pipe_at[$];
+  bit rtr_shown = 0;
+
   always @(posedge clk) begin
     rtr_cfg_credit <= 1'b0;
+    rxp_take <= 1'b0;
     if (started && setup_done) begin
       if (rtr_valid && rtr_ready) begin
-        if (beats[beat_idx].lat_p >= 0) acc_p[beats[beat_idx].lat_p] = cycle;
-        if (beats[beat_idx].lat_c >= 0) acc_c[beats[beat_idx].lat_c] = cycle;
-        if (beats[beat_idx].lat_n >= 0) acc_n[beats[beat_idx].lat_n] = cycle;
-        beat_idx++;
-        driving = 0;
+        int b;
+        b = pipe_idx.pop_front();
+        void'(pipe_at.pop_front());
+        if (beats[b].lat_p >= 0) acc_p[beats[b].lat_p] = cycle;
+        if (beats[b].lat_c >= 0) acc_c[beats[b].lat_c] = cycle;
+        if (beats[b].lat_n >= 0) acc_n[beats[b].lat_n] = cycle;
         rtr_valid <= 1'b0;
-        if (beat_idx < beats.size()) gap_left = beats[beat_idx].gap;
+        rtr_shown = 0;
       end
-      if (!driving && beat_idx < beats.size()) begin
+
+      // parser side
+      if (beat_idx < beats.size() && pipe_idx.size() <= router_lat) begin
         if (gap_left > 0) begin
           gap_left--;
           // configuration requests take NP credits too
@@ -673,19 +694,34 @@ module tb_rx_stream;
           end
         end else if (credits_ok(beats[beat_idx])) begin
           for (int i = 0; i < 4; i++) used[i] += beats[beat_idx].cr[i];
-          rtr_valid <= 1'b1;
-          rtr_data <= beats[beat_idx].data;
-          rtr_sop <= beats[beat_idx].sop;
-          rtr_eop <= beats[beat_idx].eop;
-          rtr_bad <= beats[beat_idx].bad;
-          rtr_eop_ptr <= beats[beat_idx].ptr;
-          rtr_hdr <= beats[beat_idx].hdr;
-          rtr_disp <= beats[beat_idx].disp;
-          rtr_dest <= beats[beat_idx].dest;
-          rtr_func <= beats[beat_idx].func;
-          rtr_cpl_row <= beats[beat_idx].row;
-          driving = 1;
+          rxp_take <= 1'b1;
+          rxp_data <= beats[beat_idx].data;
+          rxp_sop  <= beats[beat_idx].sop;
+          rxp_eop  <= beats[beat_idx].eop;
+          rxp_hdr  <= beats[beat_idx].hdr;
+          pipe_idx.push_back(beat_idx);
+          pipe_at.push_back(cycle + 1);
+          beat_idx++;
+          if (beat_idx < beats.size()) gap_left = beats[beat_idx].gap;
         end
+      end
+
+      // router side
+      if (!rtr_shown && pipe_idx.size() > 0 && cycle + 1 >= pipe_at[0] + router_lat) begin
+        int b;
+        b = pipe_idx[0];
+        rtr_valid <= 1'b1;
+        rtr_data <= beats[b].data;
+        rtr_sop <= beats[b].sop;
+        rtr_eop <= beats[b].eop;
+        rtr_bad <= beats[b].bad;
+        rtr_eop_ptr <= beats[b].ptr;
+        rtr_hdr <= beats[b].hdr;
+        rtr_disp <= beats[b].disp;
+        rtr_dest <= beats[b].dest;
+        rtr_func <= beats[b].func;
+        rtr_cpl_row <= beats[b].row;
+        rtr_shown = 1;
       end
     end
   end
@@ -1094,6 +1130,10 @@ module tb_rx_stream;
     while (cycle < link_reset_at) @(posedge clk);
     started = 0;
     rtr_valid <= 1'b0;
+    rxp_take <= 1'b0;
+    pipe_idx.delete();
+    pipe_at.delete();
+    rtr_shown = 0;
     discards_before = int'(rx_discard_count);
     link_reset <= 1'b1;
     repeat (3) @(posedge clk);
@@ -1130,6 +1170,7 @@ module tb_rx_stream;
     if (!$value$plusargs("gcm_gap=%d", GCM_GAP)) GCM_GAP = 2;
     if (!$value$plusargs("link_reset_at=%d", link_reset_at)) link_reset_at = 0;
     if (!$value$plusargs("load_every=%d", load_every)) load_every = 0;
+    if (!$value$plusargs("router_lat=%d", router_lat)) router_lat = 2;
     if (!$value$plusargs("rate_check=%d", rate_check)) rate_check = 0;
 `ifdef RX_REAL_GCM
     gcm_name = "real GCM";
