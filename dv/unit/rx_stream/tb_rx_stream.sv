@@ -82,6 +82,11 @@ module tb_rx_stream;
   reg  [ SEG_N*FUNC_W-1:0] rtr_func;
   reg  [  SEG_N*ROW_W-1:0] rtr_cpl_row;
   reg                      rtr_cfg_credit = 0;
+  reg                      rxp_take = 0;
+  reg  [       DATA_W-1:0] rxp_data;
+  reg  [        SEG_N-1:0] rxp_sop;
+  reg  [        SEG_N-1:0] rxp_eop;
+  reg  [     SEG_N*HW-1:0] rxp_hdr;
   reg                      rtr_cfg_credit_data = 0;
 
   wire                     rx_fc_ph_ret;
@@ -93,6 +98,9 @@ module tb_rx_stream;
   reg  [     STREAM_N-1:0] stream_failed = 0;
   reg  [        KEY_N-1:0] rx_key_valid = 0;
   reg                      rx_ctr_set_valid = 0;
+  reg                      load_valid = 0;
+  reg  [        KEY_W-1:0] load_key = 0;
+  reg  [        CTR_W-1:0] load_value = 0;
   reg  [        KEY_W-1:0] rx_ctr_set_key = 0;
   reg  [        CTR_W-1:0] rx_ctr_set_value = 0;
   wire                     rx_sfail_valid;
@@ -281,6 +289,11 @@ module tb_rx_stream;
       .rtr_cpl_row           (rtr_cpl_row),
       .rtr_cfg_credit        (rtr_cfg_credit),
       .rtr_cfg_credit_data   (rtr_cfg_credit_data),
+      .rxp_take              (rxp_take),
+      .rxp_data              (rxp_data),
+      .rxp_sop               (rxp_sop),
+      .rxp_eop               (rxp_eop),
+      .rxp_hdr               (rxp_hdr),
       .rx_fc_ph_ret          (rx_fc_ph_ret),
       .rx_fc_pd_ret          (rx_fc_pd_ret),
       .rx_fc_nph_ret         (rx_fc_nph_ret),
@@ -288,9 +301,9 @@ module tb_rx_stream;
       .stream_active         (stream_active),
       .stream_failed         (stream_failed),
       .rx_key_valid          (rx_key_valid),
-      .rx_ctr_set_valid      (rx_ctr_set_valid),
-      .rx_ctr_set_key        (rx_ctr_set_key),
-      .rx_ctr_set_value      (rx_ctr_set_value),
+      .rx_ctr_set_valid      (rx_ctr_set_valid || load_valid),
+      .rx_ctr_set_key        (load_valid ? load_key : rx_ctr_set_key),
+      .rx_ctr_set_value      (load_valid ? load_value : rx_ctr_set_value),
       .rx_sfail_valid        (rx_sfail_valid),
       .rx_sfail_stream       (rx_sfail_stream),
       .rx_sfail_cause        (rx_sfail_cause),
@@ -636,26 +649,37 @@ module tb_rx_stream;
   // --------------------------------------------------------------------------
   int beat_idx = 0;
   int gap_left = 0;
-  bit driving = 0;
   bit started = 0;
   bit setup_done = 0;
   int acc_p[int];
   int acc_c[int];
   int acc_n[int];
 
+  // The router model takes a beat from the parser side, shown to the engine
+  // on rxp_*, and offers it on rtr_* router_lat cycles later. It holds at
+  // most router_lat + 1 beats, so it runs at full rate.
+  int router_lat;
+  int pipe_idx[$];
+  int pipe_at[$];
+  bit rtr_shown = 0;
+
   always @(posedge clk) begin
     rtr_cfg_credit <= 1'b0;
+    rxp_take <= 1'b0;
     if (started && setup_done) begin
       if (rtr_valid && rtr_ready) begin
-        if (beats[beat_idx].lat_p >= 0) acc_p[beats[beat_idx].lat_p] = cycle;
-        if (beats[beat_idx].lat_c >= 0) acc_c[beats[beat_idx].lat_c] = cycle;
-        if (beats[beat_idx].lat_n >= 0) acc_n[beats[beat_idx].lat_n] = cycle;
-        beat_idx++;
-        driving = 0;
+        int b;
+        b = pipe_idx.pop_front();
+        void'(pipe_at.pop_front());
+        if (beats[b].lat_p >= 0) acc_p[beats[b].lat_p] = cycle;
+        if (beats[b].lat_c >= 0) acc_c[beats[b].lat_c] = cycle;
+        if (beats[b].lat_n >= 0) acc_n[beats[b].lat_n] = cycle;
         rtr_valid <= 1'b0;
-        if (beat_idx < beats.size()) gap_left = beats[beat_idx].gap;
+        rtr_shown = 0;
       end
-      if (!driving && beat_idx < beats.size()) begin
+
+      // parser side
+      if (beat_idx < beats.size() && pipe_idx.size() <= router_lat) begin
         if (gap_left > 0) begin
           gap_left--;
           // configuration requests take NP credits too
@@ -670,19 +694,34 @@ module tb_rx_stream;
           end
         end else if (credits_ok(beats[beat_idx])) begin
           for (int i = 0; i < 4; i++) used[i] += beats[beat_idx].cr[i];
-          rtr_valid <= 1'b1;
-          rtr_data <= beats[beat_idx].data;
-          rtr_sop <= beats[beat_idx].sop;
-          rtr_eop <= beats[beat_idx].eop;
-          rtr_bad <= beats[beat_idx].bad;
-          rtr_eop_ptr <= beats[beat_idx].ptr;
-          rtr_hdr <= beats[beat_idx].hdr;
-          rtr_disp <= beats[beat_idx].disp;
-          rtr_dest <= beats[beat_idx].dest;
-          rtr_func <= beats[beat_idx].func;
-          rtr_cpl_row <= beats[beat_idx].row;
-          driving = 1;
+          rxp_take <= 1'b1;
+          rxp_data <= beats[beat_idx].data;
+          rxp_sop  <= beats[beat_idx].sop;
+          rxp_eop  <= beats[beat_idx].eop;
+          rxp_hdr  <= beats[beat_idx].hdr;
+          pipe_idx.push_back(beat_idx);
+          pipe_at.push_back(cycle + 1);
+          beat_idx++;
+          if (beat_idx < beats.size()) gap_left = beats[beat_idx].gap;
         end
+      end
+
+      // router side
+      if (!rtr_shown && pipe_idx.size() > 0 && cycle + 1 >= pipe_at[0] + router_lat) begin
+        int b;
+        b = pipe_idx[0];
+        rtr_valid <= 1'b1;
+        rtr_data <= beats[b].data;
+        rtr_sop <= beats[b].sop;
+        rtr_eop <= beats[b].eop;
+        rtr_bad <= beats[b].bad;
+        rtr_eop_ptr <= beats[b].ptr;
+        rtr_hdr <= beats[b].hdr;
+        rtr_disp <= beats[b].disp;
+        rtr_dest <= beats[b].dest;
+        rtr_func <= beats[b].func;
+        rtr_cpl_row <= beats[b].row;
+        rtr_shown = 1;
       end
     end
   end
@@ -1050,6 +1089,39 @@ module tb_rx_stream;
     if (!rst && !dut.u_out.vq_empty && !dut.u_out.vd_go) n_tag_wait++;
   end
 
+  // Throughput: cycles in which an offered beat is not taken, and cycles
+  // without a beat between the first and the last beat taken
+  int rate_check;
+  int n_stall = 0;
+  int n_taken = 0;
+  int first_taken = -1;
+  int last_taken = 0;
+  always @(posedge clk) begin
+    if (!rst && started && setup_done && rtr_valid) begin
+      if (!rtr_ready) n_stall++;
+      else begin
+        n_taken++;
+        if (first_taken < 0) first_taken = cycle;
+        last_taken = cycle;
+      end
+    end
+  end
+
+  // Key loads during traffic: every load_every cycles a counter start is
+  // written for a key of sub-stream 3, which no TLP names, so the results
+  // are unchanged while the loads take the counter table's write port.
+  int load_every;
+  int n_park = 0;
+  always @(posedge clk) begin
+    load_valid <= 1'b0;
+    if (!rst && started && setup_done && load_every > 0 && cycle % load_every == 0) begin
+      load_valid <= 1'b1;
+      load_key <= KEY_W'({$urandom_range(0, STREAM_N - 1), 3'b110});
+      load_value <= CTR_W'({$urandom, $urandom});
+    end
+    if (!rst && dut.u_in.park_valid_reg) n_park++;
+  end
+
   // Link reset in the middle of traffic: everything in flight is discarded,
   // nothing is released afterwards, and the discard counter is kept.
   int link_reset_at;
@@ -1058,6 +1130,10 @@ module tb_rx_stream;
     while (cycle < link_reset_at) @(posedge clk);
     started = 0;
     rtr_valid <= 1'b0;
+    rxp_take <= 1'b0;
+    pipe_idx.delete();
+    pipe_at.delete();
+    rtr_shown = 0;
     discards_before = int'(rx_discard_count);
     link_reset <= 1'b1;
     repeat (3) @(posedge clk);
@@ -1093,6 +1169,9 @@ module tb_rx_stream;
     if (!$value$plusargs("gcm_lat=%d", GCM_LAT)) GCM_LAT = 15;
     if (!$value$plusargs("gcm_gap=%d", GCM_GAP)) GCM_GAP = 2;
     if (!$value$plusargs("link_reset_at=%d", link_reset_at)) link_reset_at = 0;
+    if (!$value$plusargs("load_every=%d", load_every)) load_every = 0;
+    if (!$value$plusargs("router_lat=%d", router_lat)) router_lat = 2;
+    if (!$value$plusargs("rate_check=%d", rate_check)) rate_check = 0;
 `ifdef RX_REAL_GCM
     gcm_name = "real GCM";
 `else
@@ -1162,11 +1241,16 @@ module tb_rx_stream;
     $display("latency: %0d measured, posted max %0d, read max %0d, verdict max %0d (%s)",
              lat_count, lat_max_p, lat_max_n, lat_max_c, gcm_name);
     $display(
-        "paths: %0d split beats, %0d two-row flushes, %0d cycles waiting for a tag, %0d pad beats",
-        n_split, n_two, n_tag_wait, n_pad);
+        "paths: %0d split beats, %0d two-row flushes, %0d cycles waiting for a tag, %0d pad beats, %0d parked counter writes",
+        n_split, n_two, n_tag_wait, n_pad, n_park);
+    $display("rate: %0d beats taken in %0d cycles, %0d cycles with a beat refused, %0d idle beats",
+             n_taken, last_taken - first_taken + 1, n_stall,
+             last_taken - first_taken + 1 - n_taken);
+    if (rate_check) check(n_stall == 0, $sformatf("%0d beats refused at full rate", n_stall));
     if (cover_paths == 2) check(n_pad > 0, "pad beats covered");
     if (cover_paths == 1) begin
       check(n_two > 0 && n_tag_wait > 0 && (SEG_N == 1 || n_split > 0), "paths covered");
+      if (load_every > 0) check(n_park > 0, "parked counter write covered");
     end
     $display("RESULT: %s %0d passed, %0d failed", test_name, passed, failed);
     if (failed != 0) $fatal(1, "rx_stream failed");
