@@ -8,10 +8,12 @@ module spk_mmio #(
     parameter FUNC_N = `SPK_FUNC_N,
     parameter FUNC_W = `SPK_FUNC_W,
     parameter WQ_N   = 16,
-    parameter RQ_N   = 8
+    parameter RQ_N   = 8,
+    parameter CQ_N   = 4
 ) (
     input wire clk,
     input wire rst,
+    input wire link_reset,
 
     // posted requests
     input  wire              mq_p_valid,
@@ -112,12 +114,17 @@ module spk_mmio #(
   localparam PAIRS = DW_N / 2;
   localparam LPR = $clog2(PAIRS);
   localparam LDW_CALC = $clog2(DW_N);
+  localparam CQ_W = FUNC_W + 11 + 128 + 512;
+  localparam CNT_W = 6;
+
+  wire flush = rst || link_reset;
 
   // --------------------------------------------------------------------------
   // Posted writes: request intake
   // --------------------------------------------------------------------------
   reg               w_active_reg;
   reg               w_drop_reg;
+  reg               w_orphan_reg;
   reg  [FUNC_W-1:0] w_func_reg;
   reg               w_a_reg;
   reg  [      10:0] w_len_reg;
@@ -146,7 +153,7 @@ module spk_mmio #(
   wire [      11:0] p_data_beats = {1'b0, mq_p_len_dw} + DW_N[11:0] - 12'd1;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mq_p_ready = !rst && !w_active_reg && !wq_full;
+  assign mq_p_ready = !flush && !w_active_reg && !wq_full;
 
   // --------------------------------------------------------------------------
   // Posted writes: W beats
@@ -158,9 +165,10 @@ module spk_mmio #(
   wire w_win_end = (w_pair_reg == PAIRS[LPR-1:0] - 1'b1) || (w_left_reg == 10'd1);
   wire w_need = !w_win_valid_reg || (w_fire && w_win_end);
   wire w_more = w_left_reg > (w_fire ? 10'd1 : 10'd0);
-  wire w_load_data = w_active_reg && w_need && (w_data_left_reg != 8'd0) && mq_p_data_valid;
+  wire w_load_data = w_active_reg && !w_orphan_reg && !link_reset && w_need && (w_data_left_reg != 8'd0) &&
+      mq_p_data_valid;
   wire w_load_flush = w_active_reg && !w_drop_reg && w_need && (w_data_left_reg == 8'd0) && w_more;
-  wire w_drop_take = w_active_reg && w_drop_reg && (w_data_left_reg != 8'd0);
+  wire w_drop_take = w_active_reg && !w_orphan_reg && !link_reset && w_drop_reg && (w_data_left_reg != 8'd0);
   wire [DATA_W-1:0] w_shifted = w_a_reg ? {mq_p_data[DATA_W-33:0], w_carry_reg} : mq_p_data;
 
   assign mq_p_data_ready = w_load_data || w_drop_take;
@@ -188,21 +196,36 @@ module spk_mmio #(
       end
     end
     // a fence raised during the burst blanks its remaining beats
-    if (if_fence[w_func_reg]) strb = 8'h00;
+    if (if_fence[w_func_reg] || !w_win_valid_reg) strb = 8'h00;
   end
 
+  // A link reset lets a write already on AXI finish as an orphan. Its payload
+  // source is reset with the link, so the beats it has not received go out
+  // with no strobe.
   always @(posedge clk) begin
     if (rst) begin
       w_active_reg <= 1'b0;
       w_drop_reg <= 1'b0;
+      w_orphan_reg <= 1'b0;
       w_win_valid_reg <= 1'b0;
       w_data_left_reg <= 8'd0;
       w_left_reg <= 10'd0;
       aw_valid_reg <= 1'b0;
+    end else if (link_reset) begin
+      if (m_mmio_awvalid && m_mmio_awready) aw_valid_reg <= 1'b0;
+      if (w_fire) w_left_reg <= w_left_reg - 1'b1;
+      if (w_load_flush) begin
+        w_win_valid_reg <= 1'b1;
+      end else if (w_fire && w_win_end) begin
+        w_win_valid_reg <= 1'b0;
+      end
+      w_orphan_reg <= w_active_reg && !w_drop_reg && !w_finish;
+      if (w_drop_reg || w_finish) w_active_reg <= 1'b0;
     end else begin
       if (p_fire) begin
         w_active_reg <= 1'b1;
         w_drop_reg <= p_fenced;
+        w_orphan_reg <= 1'b0;
         w_data_left_reg <= p_data_beats[LDW_CALC+7:LDW_CALC];
         w_left_reg <= p_fenced ? 10'd0 : p_beats[10:1];
         w_win_valid_reg <= 1'b0;
@@ -218,7 +241,10 @@ module spk_mmio #(
         end else if (w_fire && w_win_end) begin
           w_win_valid_reg <= 1'b0;
         end
-        if (w_active_reg && w_finish) w_active_reg <= 1'b0;
+        if (w_active_reg && w_finish) begin
+          w_active_reg <= 1'b0;
+          w_orphan_reg <= 1'b0;
+        end
       end
     end
   end
@@ -260,26 +286,33 @@ module spk_mmio #(
   assign m_mmio_wdata = w_win_reg[64*w_pair_reg+:64];
   assign m_mmio_wstrb = strb;
   assign m_mmio_wlast = (w_left_reg == 10'd1);
-  assign m_mmio_wvalid = w_active_reg && !w_drop_reg && w_win_valid_reg;
+  assign m_mmio_wvalid = w_active_reg && !w_drop_reg && (w_win_valid_reg || w_orphan_reg) &&
+      (w_left_reg != 10'd0);
 
   // --------------------------------------------------------------------------
   // Posted writes: completion order
   // --------------------------------------------------------------------------
   // Writes finish in arrival order. A dropped write finishes as soon as every
-  // earlier write has its B response.
+  // earlier write has its B response. The B responses of writes left on AXI
+  // by a link reset come first, and are counted off and discarded.
   reg [4:0] b_count_reg;
   reg [15:0] done_seq_reg;
+  reg [CNT_W-1:0] b_owed_reg;
+  reg [CNT_W-1:0] b_stale_reg;
   wire [FUNC_W:0] wq_head;
   wire wq_head_drop = wq_head[0];
   wire wq_pop = !wq_empty && (wq_head_drop || b_count_reg != 5'd0);
   wire b_fire = m_mmio_bvalid && m_mmio_bready;
+  wire b_stale = b_stale_reg != {CNT_W{1'b0}};
+  wire [CNT_W-1:0] b_owed_next = b_owed_reg + {{(CNT_W - 1) {1'b0}}, p_fire && !p_fenced} -
+      {{(CNT_W - 1) {1'b0}}, b_fire};
 
   spk_rx_stream_fifo #(
       .WIDTH(FUNC_W + 1),
       .DEPTH(WQ_N)
   ) u_write_queue (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (flush),
       .push     (p_fire),
       .push_data({mq_p_func, p_fenced}),
       .pop      (wq_pop),
@@ -292,9 +325,18 @@ module spk_mmio #(
     if (rst) begin
       b_count_reg  <= 5'd0;
       done_seq_reg <= 16'd0;
+      b_owed_reg   <= {CNT_W{1'b0}};
+      b_stale_reg  <= {CNT_W{1'b0}};
+    end else if (link_reset) begin
+      b_count_reg  <= 5'd0;
+      done_seq_reg <= 16'd0;
+      b_owed_reg   <= b_owed_next;
+      b_stale_reg  <= b_owed_next;
     end else begin
-      b_count_reg <= b_count_reg + {4'd0, b_fire} - {4'd0, wq_pop && !wq_head_drop};
+      b_count_reg <= b_count_reg + {4'd0, b_fire && !b_stale} - {4'd0, wq_pop && !wq_head_drop};
       if (wq_pop) done_seq_reg <= done_seq_reg + 1'b1;
+      b_owed_reg <= b_owed_next;
+      if (b_fire && b_stale) b_stale_reg <= b_stale_reg - 1'b1;
     end
   end
 
@@ -313,13 +355,30 @@ module spk_mmio #(
   reg [9:0] ar_left_reg;
   reg [FUNC_W-1:0] ar_user_reg;
 
+  // A burst is issued only with a completion slot reserved for it, so every
+  // R beat can be taken at once. A burst makes at most one completion,
+  // because it stays inside its 64-byte block. After a link reset every burst
+  // still on AXI holds a slot until its last beat, and the free count can be
+  // one below zero while a burst that was already offered goes out.
+  reg [CNT_W-1:0] slot_free_reg;
+  reg ar_orphan_reg;
+  reg [CNT_W-1:0] ar_out_reg;
+  reg [CNT_W-1:0] r_stale_reg;
+  wire cq_pop;
+  wire slot_unused;
+  wire r_hs = m_mmio_rvalid && m_mmio_rready;
+  wire r_end = r_hs && m_mmio_rlast;
+  wire r_stale = r_stale_reg != {CNT_W{1'b0}};
+  wire slot_ok = !slot_free_reg[CNT_W-1] && (slot_free_reg != {CNT_W{1'b0}});
+
   /* verilator lint_off UNUSEDSIGNAL */
 
   wire [15:0] seq_diff = done_seq_reg - mq_np_seq;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire np_order_ok = !seq_diff[15];
+  // reads also wait for the writes left on AXI by a link reset
+  wire np_order_ok = !seq_diff[15] && !b_stale;
   wire np_fenced = if_fence[mq_np_func];
-  assign mq_np_ready = !rst && !ar_active_reg && !rq_full && (np_fenced || np_order_ok);
+  assign mq_np_ready = !flush && !ar_active_reg && !rq_full && (np_fenced || np_order_ok);
   wire np_fire = mq_np_valid && mq_np_ready;
   wire np_take = np_fire && !np_fenced;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -330,16 +389,45 @@ module spk_mmio #(
   wire [3:0] ar_room = 4'd8 - {1'b0, ar_addr_reg[5:3]};
   wire [9:0] ar_burst = (ar_left_reg > {6'd0, ar_room}) ? {6'd0, ar_room} : ar_left_reg;
   wire ar_fire = m_mmio_arvalid && m_mmio_arready;
+  wire ar_keep = m_mmio_arvalid && !m_mmio_arready;
+  wire [CNT_W-1:0] ar_out_next = ar_out_reg + {{(CNT_W - 1) {1'b0}}, ar_fire} -
+      {{(CNT_W - 1) {1'b0}}, r_end};
 
+  // slot and burst counts
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_free_reg <= CQ_N[CNT_W-1:0];
+      ar_out_reg    <= {CNT_W{1'b0}};
+      r_stale_reg   <= {CNT_W{1'b0}};
+    end else if (link_reset) begin
+      slot_free_reg <= CQ_N[CNT_W-1:0] - ar_out_next;
+      ar_out_reg    <= ar_out_next;
+      r_stale_reg   <= ar_out_next + {{(CNT_W - 1) {1'b0}}, ar_keep};
+    end else begin
+      slot_free_reg <= slot_free_reg - {{(CNT_W - 1) {1'b0}}, ar_fire} +
+          {{(CNT_W - 1) {1'b0}}, cq_pop} + {{(CNT_W - 1) {1'b0}}, slot_unused} +
+          {{(CNT_W - 1) {1'b0}}, r_end && r_stale};
+      ar_out_reg <= ar_out_next;
+      if (r_end && r_stale) r_stale_reg <= r_stale_reg - 1'b1;
+    end
+  end
+
+  // A link reset keeps only a burst already offered on AR
   always @(posedge clk) begin
     if (rst) begin
       ar_active_reg <= 1'b0;
       ar_left_reg   <= 10'd0;
+      ar_orphan_reg <= 1'b0;
+    end else if (link_reset) begin
+      ar_active_reg <= ar_keep;
+      ar_left_reg   <= ar_burst;
+      ar_orphan_reg <= ar_keep;
     end else if (np_take) begin
       ar_active_reg <= 1'b1;
       ar_left_reg   <= np_beats[10:1];
     end else if (ar_fire) begin
       ar_left_reg <= ar_left_reg - ar_burst;
+      ar_orphan_reg <= 1'b0;
       if (ar_left_reg == ar_burst) ar_active_reg <= 1'b0;
     end
   end
@@ -359,7 +447,7 @@ module spk_mmio #(
   assign m_mmio_arsize = 3'd3;
   assign m_mmio_arburst = 2'b01;
   assign m_mmio_aruser = {{(8 - FUNC_W) {1'b0}}, ar_user_reg};
-  assign m_mmio_arvalid = ar_active_reg;
+  assign m_mmio_arvalid = ar_active_reg && (slot_ok || ar_orphan_reg);
 
   // --------------------------------------------------------------------------
   // Reads: outstanding requests
@@ -388,7 +476,7 @@ module spk_mmio #(
       .DEPTH(RQ_N)
   ) u_read_queue (
       .clk(clk),
-      .rst(rst),
+      .rst(flush),
       .push(np_take),
       .push_data({
         np_beats[10:1],
@@ -424,6 +512,7 @@ module spk_mmio #(
   // --------------------------------------------------------------------------
   reg [9:0] r_idx_reg;
   reg r_err_reg;
+  reg r_used_reg;
   reg [511:0] asm_reg;
   reg [4:0] asm_n_reg;
   reg asm_full_reg;
@@ -432,10 +521,10 @@ module spk_mmio #(
   reg [FUNC_W-1:0] asm_func_reg;
   reg [127:0] asm_hdr_reg;
 
-  // R is accepted whenever the assembly buffer has room, so an idle target
-  // never waits. A beat with no read outstanding is taken and dropped.
-  wire r_fire = m_mmio_rvalid && m_mmio_rready && !rq_empty;
-  assign m_mmio_rready = !rst && !asm_full_reg;
+  // R is always accepted. A beat of a burst left on AXI by a link reset, or
+  // with no read outstanding, is dropped.
+  wire r_fire = r_hs && !link_reset && !r_stale && !rq_empty;
+  assign m_mmio_rready = !rst;
   wire r_last_beat = (r_idx_reg == r_beats - 10'd1);
   assign rq_pop = r_fire && r_last_beat;
 
@@ -488,23 +577,26 @@ module spk_mmio #(
     (r_bad ? 8'h0A : 8'h4A)
   };
 
-  wire out_free;
-  wire asm_move = asm_full_reg && out_free;
+  // The bursts of a request after its error make no completion and free
+  // their slots at their last beat.
+  wire r_close = r_fire && !r_err_reg && (r_bad || r_chunk_end);
+  assign slot_unused = r_fire && r_chunk_end && r_err_reg && !r_used_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (flush) begin
       r_idx_reg <= 10'd0;
       r_err_reg <= 1'b0;
+      r_used_reg <= 1'b0;
       asm_n_reg <= 5'd0;
       asm_full_reg <= 1'b0;
     end else begin
-      if (asm_move) asm_full_reg <= 1'b0;
+      asm_full_reg <= r_close;
       if (r_fire) begin
         r_idx_reg <= r_last_beat ? 10'd0 : r_idx_reg + 1'b1;
         if (r_last_beat) r_err_reg <= 1'b0;
         else if (r_bad) r_err_reg <= 1'b1;
-        if (!r_err_reg && (r_bad || r_chunk_end)) begin
-          asm_full_reg <= 1'b1;
+        r_used_reg <= !r_chunk_end && (r_used_reg || r_close);
+        if (r_close) begin
           asm_n_reg <= 5'd0;
         end else if (!r_err_reg) begin
           asm_n_reg <= c_n;
@@ -528,8 +620,39 @@ module spk_mmio #(
   end
 
   // --------------------------------------------------------------------------
-  // Reads: completion output
+  // Reads: completion queue and output
   // --------------------------------------------------------------------------
+  wire out_free;
+  wire cq_valid;
+  wire [CQ_W-1:0] cq_head;
+  wire [CQ_N-1:0] cq_entry_valid;
+  wire [CQ_N*CQ_W-1:0] cq_entry_data;
+  // the reserved slots keep the queue from filling
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cq_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  spk_rx_router_queue #(
+      .WIDTH(CQ_W),
+      .DEPTH(CQ_N),
+      .WR_N (1)
+  ) u_cpl_queue (
+      .clk        (clk),
+      .rst        (flush),
+      .push_valid (asm_full_reg),
+      .push_data  ({asm_func_reg, asm_len_reg, asm_hdr_reg, asm_reg}),
+      .room       (cq_room),
+      .m_valid    (cq_valid),
+      .m_ready    (out_free),
+      .m_data     (cq_head),
+      .entry_valid(cq_entry_valid),
+      .entry_data (cq_entry_data)
+  );
+
+  assign cq_pop = cq_valid && out_free;
+  wire [FUNC_W-1:0] cq_func = cq_head[CQ_W-1-:FUNC_W];
+  wire [10:0] cq_len = cq_head[640+:11];
+
   reg out_hdr_reg;
   reg [2:0] out_left_reg;
   reg [1:0] out_idx_reg;
@@ -543,17 +666,17 @@ module spk_mmio #(
   assign out_free = (!out_hdr_reg || out_hdr_fire) &&
       (out_left_reg == 3'd0 || (out_left_reg == 3'd1 && out_data_fire));
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [10:0] asm_beats = asm_len_reg + DW_N[10:0] - 11'd1;
+  wire [10:0] cq_beats = cq_len + DW_N[10:0] - 11'd1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (flush) begin
       out_hdr_reg  <= 1'b0;
       out_left_reg <= 3'd0;
       out_idx_reg  <= 2'd0;
-    end else if (asm_move) begin
+    end else if (cq_pop) begin
       out_hdr_reg  <= 1'b1;
-      out_left_reg <= asm_beats[LDW_CALC+2:LDW_CALC];
+      out_left_reg <= cq_beats[LDW_CALC+2:LDW_CALC];
       out_idx_reg  <= 2'd0;
     end else begin
       if (out_hdr_fire) out_hdr_reg <= 1'b0;
@@ -565,11 +688,11 @@ module spk_mmio #(
   end
 
   always @(posedge clk) begin
-    if (asm_move) begin
-      out_hdr_data_reg <= asm_hdr_reg;
-      out_len_reg <= asm_len_reg;
-      out_func_reg <= asm_func_reg;
-      out_data_reg <= asm_reg;
+    if (cq_pop) begin
+      out_hdr_data_reg <= cq_head[512+:128];
+      out_len_reg <= cq_len;
+      out_func_reg <= cq_func;
+      out_data_reg <= cq_head[511:0];
     end
   end
 
@@ -588,11 +711,23 @@ module spk_mmio #(
   // --------------------------------------------------------------------------
   // Quiescence
   // --------------------------------------------------------------------------
+  // Transactions left on AXI by a link reset keep every function busy
   reg [5:0] busy_cnt_reg[0:FUNC_N-1];
+  reg [FUNC_N-1:0] cq_busy;
+  wire orphan_busy = w_orphan_reg || b_stale || r_stale;
   integer f;
+  integer e;
+
+  always @* begin
+    cq_busy = {FUNC_N{1'b0}};
+    for (e = 0; e < CQ_N; e = e + 1) begin
+      if (cq_entry_valid[e]) cq_busy[cq_entry_data[e*CQ_W+CQ_W-1-:FUNC_W]] = 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     for (f = 0; f < FUNC_N; f = f + 1) begin
-      if (rst) begin
+      if (flush) begin
         busy_cnt_reg[f] <= 6'd0;
       end else begin
         busy_cnt_reg[f] <= busy_cnt_reg[f] + {5'd0, p_fire && mq_p_func == f[FUNC_W-1:0]} +
@@ -606,7 +741,7 @@ module spk_mmio #(
   genvar b;
   generate
     for (b = 0; b < FUNC_N; b = b + 1) begin : g_busy
-      assign mmio_busy[b] = (busy_cnt_reg[b] != 6'd0) ||
+      assign mmio_busy[b] = (busy_cnt_reg[b] != 6'd0) || orphan_busy || cq_busy[b] ||
           (asm_full_reg && asm_func_reg == b[FUNC_W-1:0]) ||
           ((out_hdr_reg || out_left_reg != 3'd0) && out_func_reg == b[FUNC_W-1:0]);
     end

@@ -708,7 +708,8 @@ module spk_top #(
       .FUNC_W(FUNC_W)
   ) u_mmio (
       .clk                   (clk),
-      .rst                   (unit_rst),
+      .rst                   (rst),
+      .link_reset            (link_reset),
       .mq_p_valid            (mq_p_valid),
       .mq_p_ready            (mq_p_ready),
       .mq_p_func             (mq_p_func),

@@ -8,6 +8,7 @@ module spk_mmio_chk #(
 ) (
     input wire              clk,
     input wire              rst,
+    input wire              link_reset,
     input wire              mq_p_valid,
     input wire              mq_p_ready,
     input wire              mq_np_valid,
@@ -74,22 +75,35 @@ module spk_mmio_chk #(
       m_mmio_aruser
   ));
   a_cpl_hold :
-  assert property (@(posedge clk) disable iff (rst) mmio_cpl_tx_valid && !mmio_cpl_tx_ready |=>
+  assert property (@(posedge clk) disable iff (rst || link_reset) mmio_cpl_tx_valid && !mmio_cpl_tx_ready |=>
                    mmio_cpl_tx_valid && $stable(
       mmio_cpl_tx_hdr
   ) && $stable(
       mmio_cpl_tx_len_dw
   ));
   a_cpl_data_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || link_reset)
                    mmio_cpl_tx_data_valid && !mmio_cpl_tx_data_ready |=>
                    mmio_cpl_tx_data_valid && $stable(
       mmio_cpl_tx_data_last
   ));
   a_b_ready :
   assert property (@(posedge clk) disable iff (rst) m_mmio_bready);
-  a_r_ready_reset :
-  assert property (@(posedge clk) rst |-> !mq_p_ready && !mq_np_ready);
+  a_r_ready :
+  assert property (@(posedge clk) disable iff (rst) m_mmio_rready);
+  a_ready_reset :
+  assert property (@(posedge clk) rst || link_reset |-> !mq_p_ready && !mq_np_ready);
+
+  // no AXI transaction starts during a link reset
+  a_link_reset_aw :
+  assert property (@(posedge clk) disable iff (rst)
+                   link_reset && !m_mmio_awvalid |=> !m_mmio_awvalid);
+  a_link_reset_ar :
+  assert property (@(posedge clk) disable iff (rst)
+                   link_reset && !m_mmio_arvalid |=> !m_mmio_arvalid);
+  a_link_reset_cpl :
+  assert property (@(posedge clk) disable iff (rst)
+                   link_reset |=> !mmio_cpl_tx_valid && !mmio_cpl_tx_data_valid);
 
   // writes stay inside 4 KiB, reads inside one 64-byte block
   a_aw_4k :
@@ -132,6 +146,7 @@ bind spk_mmio spk_mmio_chk #(
 ) u_spk_mmio_chk (
     .clk                   (clk),
     .rst                   (rst),
+    .link_reset            (link_reset),
     .mq_p_valid            (mq_p_valid),
     .mq_p_ready            (mq_p_ready),
     .mq_np_valid           (mq_np_valid),

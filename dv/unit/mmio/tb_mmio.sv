@@ -20,6 +20,7 @@ module tb_mmio;
   // --------------------------------------------------------------------------
   reg clk = 1'b0;
   reg rst = 1'b1;
+  reg link_reset = 1'b0;
   always #1 clk = ~clk;
 
   int cycle = 0;
@@ -113,6 +114,7 @@ module tb_mmio;
   spk_mmio dut (
       .clk                   (clk),
       .rst                   (rst),
+      .link_reset            (link_reset),
       .mq_p_valid            (mq_p_valid),
       .mq_p_ready            (mq_p_ready),
       .mq_p_func             (mq_p_func),
@@ -225,6 +227,14 @@ module tb_mmio;
 
   int nwrites = 0;
 
+  // link reset bookkeeping: writes before seq_base are outside the DUT's count
+  int seq_base = 0;
+  bit lr_seen = 0;
+  int n_lreset = 0;
+  int n_lr_w = 0;
+  int n_lr_ar = 0;
+  int n_lr_r = 0;
+
   task automatic push_request(req_t r);
     r.reqid = 16'($urandom);
     r.tag = 8'($urandom);
@@ -310,8 +320,20 @@ module tb_mmio;
     return v;
   endfunction
 
+  // A link reset discards every write the DUT has not taken
   always @(posedge clk) begin
-    if (!rst && running) begin
+    if (link_reset) begin
+      for (int i = p_hdr_done ? p_idx + 1 : p_idx; i < preqs.size(); i++) begin
+        wdropped[preqs[i].windex] = 1;
+      end
+      p_idx = preqs.size();
+      p_hdr_done = 0;
+      p_data_done = 0;
+      p_beat = 0;
+      mq_p_valid <= 1'b0;
+      mq_p_data_valid <= 1'b0;
+      seq_base = nwrites;
+    end else if (!rst && running) begin
       if (mq_p_valid && mq_p_ready) begin
         p_hdr_done = 1;
         mq_p_valid <= 1'b0;
@@ -356,7 +378,10 @@ module tb_mmio;
   int np_idx = 0;
 
   always @(posedge clk) begin
-    if (!rst && running) begin
+    if (link_reset) begin
+      np_idx = npreqs.size();
+      mq_np_valid <= 1'b0;
+    end else if (!rst && running) begin
       if (mq_np_valid && mq_np_ready) begin
         mq_np_valid <= 1'b0;
         on_np_accept(npreqs[np_idx]);
@@ -377,7 +402,7 @@ module tb_mmio;
         mq_np_tag <= r.tag;
         mq_np_attr <= r.attr;
         mq_np_tc <= r.tc;
-        mq_np_seq <= 16'(r.seq);
+        mq_np_seq <= 16'(r.seq - seq_base);
       end
     end
   end
@@ -759,6 +784,20 @@ module tb_mmio;
       m_mmio_awready <= $urandom_range(0, 99) < aw_pct;
       m_mmio_wready  <= $urandom_range(0, 99) < w_pct;
       m_mmio_arready <= $urandom_range(0, 99) < ar_pct;
+
+      // Link reset: writes already accepted finish with or without strobes,
+      // and only a burst already offered on AR is still issued
+      if (link_reset && !lr_seen) begin
+        int keep;
+        keep = (m_mmio_arvalid && !m_mmio_arready) ? 1 : 0;
+        if (m_mmio_wvalid || exp_w.size() > 0) n_lr_w++;
+        if (keep != 0) n_lr_ar++;
+        if (rq.size() > 0) n_lr_r++;
+        foreach (exp_w[i]) exp_w[i].loose = 1;
+        while (exp_ar.size() > keep) void'(exp_ar.pop_back());
+        n_lreset++;
+      end
+      lr_seen = link_reset;
     end
   end
 
@@ -776,6 +815,7 @@ module tb_mmio;
   int n_wdrop = 0;
   int n_rdrop = 0;
   cpl_t got_hdr[$];
+  int lr_cycles = 0;
   logic [DATA_W-1:0] got_data[$];
   bit got_last[$];
 
@@ -794,7 +834,20 @@ module tb_mmio;
     if (rst) begin
       mmio_cpl_tx_ready <= 1'b0;
       mmio_cpl_tx_data_ready <= 1'b0;
+    end else if (link_reset) begin
+      // every completion not yet fully taken is discarded
+      if (lr_cycles > 0) begin
+        check(!mmio_cpl_tx_valid && !mmio_cpl_tx_data_valid,
+              "no completion offered during link reset");
+      end
+      lr_cycles++;
+      while (got_hdr.size() > cpl_data_idx) void'(got_hdr.pop_back());
+      got_data.delete();
+      got_last.delete();
+      cpl_data_beat = 0;
+      cpl_hdr_idx = exp_cpl.size();
     end else begin
+      lr_cycles = 0;
       if (mmio_cpl_tx_valid && mmio_cpl_tx_ready) begin
         cpl_t e;
         cpl_t g;
@@ -906,6 +959,11 @@ module tb_mmio;
       fence_func = 3;
       cpl_ready_pct = 100;
     end
+    if (mode == "lreset") begin
+      ar_pct = 30;
+      r_gap  = 6;
+      cpl_ready_pct = 40;
+    end
     generate_requests();
 
     // read bursts of the reference model for known requests
@@ -932,6 +990,42 @@ module tb_mmio;
     rst <= 1'b0;
     @(posedge clk);
     running = 1;
+
+    // Link resets in the middle of W, AR and R bursts, each followed by new
+    // traffic. The reset lands when the wanted burst is in flight, or after
+    // 2,000 cycles without one.
+    if (mode == "lreset") begin
+      for (int k = 0; k < 9; k++) begin
+        int wait_n;
+        repeat ($urandom_range(100, 300)) @(posedge clk);
+        wait_n = 0;
+        while (wait_n < 2000 &&
+               !(k % 3 == 0 && m_mmio_wvalid && !m_mmio_wlast ||
+                 k % 3 == 1 && m_mmio_arvalid && !m_mmio_arready ||
+                 k % 3 == 2 && m_mmio_rvalid && !m_mmio_rlast)) begin
+          @(posedge clk);
+          wait_n++;
+        end
+        link_reset <= 1'b1;
+        repeat ($urandom_range(1, 3)) @(posedge clk);
+        link_reset <= 1'b0;
+        @(posedge clk);
+        for (int i = 0; i < count / 4; i++) begin
+          req_t r;
+          r.np   = $urandom_range(0, 1);
+          r.func = $urandom_range(0, FUNC_N - 1);
+          r.len  = $urandom_range(1, r.np ? 128 : 64);
+          r.addr = {16'd0, 4'($urandom_range(0, 12)), 12'd0} +
+              32'($urandom_range(0, (4096 - 4 * r.len) / 4) * 4);
+          if (i % 16 == 0) r.addr[15:11] = 5'b11101;
+          if (i % 16 == 8) r.addr[15:11] = 5'b11011;
+          r.fbe  = 4'($urandom_range(1, 15));
+          r.lbe  = (r.len > 1) ? 4'($urandom_range(1, 15)) : 4'd0;
+          push_request(r);
+        end
+      end
+    end
+
     timeout = 0;
     while (!(p_idx == preqs.size() && np_idx == npreqs.size() && exp_aw.size() == 0 &&
              exp_w.size() == 0 && exp_ar.size() == 0 && rq.size() == 0 &&
@@ -960,8 +1054,8 @@ module tb_mmio;
           ));
     repeat (100) @(posedge clk);
     check(mmio_busy == '0, "no function busy at the end");
-    check(int'(mmio_p_done_seq) == (preqs.size() & 16'hFFFF), $sformatf(
-          "posted writes finished %0d/%0d", mmio_p_done_seq, preqs.size()));
+    check(int'(mmio_p_done_seq) == ((preqs.size() - seq_base) & 16'hFFFF), $sformatf(
+          "posted writes finished %0d/%0d", mmio_p_done_seq, preqs.size() - seq_base));
     check(b_due.size() == 0 && rq.size() == 0, "AXI target idle");
     if (mode == "slow") begin
       slow_ok = 0;
@@ -990,6 +1084,11 @@ module tb_mmio;
         mode, preqs.size(), npreqs.size(), cpl_seen, n_ur, n_ca, ar_fired, n_wdrop, n_rdrop);
     check(n_ur > 0 && n_ca > 0, "error completions covered");
     if (mode == "fence") check(n_wdrop > 0 && n_rdrop > 0, "fenced requests covered");
+    if (mode == "lreset") begin
+      $display("lreset: %0d link resets, %0d in W, %0d on AR, %0d in R", n_lreset, n_lr_w,
+               n_lr_ar, n_lr_r);
+      check(n_lr_w > 0 && n_lr_ar > 0 && n_lr_r > 0, "link reset in W, AR and R bursts");
+    end
     $display("RESULT: %s %0d passed, %0d failed", test_name, passed, failed);
     if (failed != 0) $fatal(1, "mmio failed");
     $finish;
