@@ -84,6 +84,8 @@ module spk_tb_dma
         || reads_open != 0 || awvalid || arvalid || w_data.size() != 0;
   endfunction
 
+  bit in_reset = 0;
+
   function automatic void flush();
     write_queue.delete();
     read_queue.delete();
@@ -121,15 +123,19 @@ module spk_tb_dma
     aruser = 0;
     forever begin
       @(posedge clk);
+      // Flush at the first reset cycle only, so that a request pushed at the
+      // last reset edge is still offered after the reset.
       if (rst) begin
         awvalid <= 0;
         wvalid <= 0;
         arvalid <= 0;
         bready <= 0;
         rready <= 0;
-        flush();
+        if (!in_reset) flush();
+        in_reset = 1;
         continue;
       end
+      in_reset = 0;
 
       // write address
       if (awvalid && awready) awvalid <= 0;

@@ -69,6 +69,7 @@ module spk_tb_link
   longint rx_used_ph, rx_used_pd, rx_used_nph, rx_used_npd;
   longint rx_ret_ph, rx_ret_pd, rx_ret_nph, rx_ret_npd;
   int rx_sent = 0;
+  bit rx_in_reset = 0;
   int credit_stall = 0;
 
   function automatic void push(input string line);
@@ -164,11 +165,15 @@ module spk_tb_link
     flush();
     forever begin
       @(posedge clk);
+      // Flush at the first reset cycle only, so that a TLP pushed at the last
+      // reset edge is still offered in the first cycle after the reset.
       if (rst || link_reset) begin
         s_rx_valid <= 1'b0;
-        flush();
+        if (!rx_in_reset) flush();
+        rx_in_reset = 1;
         continue;
       end
+      rx_in_reset = 0;
 
       // returned credits
       rx_ret_ph  += rx_fc_ph_ret;
