@@ -148,9 +148,9 @@ module spk_rx_router #(
   // --------------------------------------------------------------------------
   // A function number from a routing ID exists when it is the PF or an
   // enabled VF within NumVFs.
-  function automatic func_exists(input [7:0] number);
+  function automatic func_exists(input [7:0] number, input vf_en, input [15:0] num_vfs);
     func_exists = ({24'd0, number} < FUNC_N) &&
-        ((number == 8'd0) || (cfg_vf_en && ({8'd0, number} <= cfg_num_vfs)));
+        ((number == 8'd0) || (vf_en && ({8'd0, number} <= num_vfs)));
   endfunction
 
   function automatic [10:0] mps_dw(input [2:0] code);
@@ -247,7 +247,8 @@ module spk_rx_router #(
       assign cfg_data[g*32+:32] = rxp_data[g*SEG_W+96+:32];
 
       // Configuration requests by routing ID, type 0 on any bus
-      assign cfg_go[g] = is_cfg && !bad && !pfx && func_exists(target_id[7:0]);
+      assign cfg_go[g] = is_cfg && !bad && !pfx &&
+          func_exists(target_id[7:0], cfg_vf_en, cfg_num_vfs);
       assign write_go[g] = cfg_go[g] && kind == `SPK_KIND_CFGWR;
 
       // Completions by requester ID, state and protection before the claim
