@@ -99,6 +99,7 @@ module spk_tdi #(
   localparam [2:0] C_WAIT = 3'd2;
   localparam [2:0] C_SNAP = 3'd3;
   localparam [2:0] C_ZERO = 3'd4;
+  localparam [2:0] C_DONE = 3'd5;
 
   localparam [1:0] SC_IDLE = 2'd0;
   localparam [1:0] SC_REQ = 2'd1;
@@ -144,6 +145,7 @@ module spk_tdi #(
   reg [2:0] cmd_state_next;
   reg [`SPK_OP_W-1:0] op_reg;
   reg [FUNC_W-1:0] func_reg;
+  reg [FUNC_N-1:0] func_sel_reg;
   reg [STREAM_W-1:0] sid_reg;
   reg arg_reg;
   reg func_ok_reg;
@@ -152,6 +154,11 @@ module spk_tdi #(
   reg done_next;
   reg [`SPK_ST_W-1:0] status_reg;
   reg [`SPK_ST_W-1:0] status_next;
+  reg finish_release_reg;
+  reg finish_release_next;
+  reg [`SPK_ST_W-1:0] finish_status_reg;
+  reg [`SPK_ST_W-1:0] finish_status_next;
+  reg exec_wait;
   reg kz_valid_reg;
   reg kz_valid_next;
   reg kz_all_reg;
@@ -169,15 +176,40 @@ module spk_tdi #(
   // --------------------------------------------------------------------------
   // Selected function and stream of the command
   // --------------------------------------------------------------------------
-  wire [IFW-1:0] cmd_if_state = state_reg[func_reg*IFW+:IFW];
-  wire cmd_if_bound = bound_reg[func_reg];
-  wire [STREAM_W-1:0] cmd_if_stream = stream_reg[func_reg*STREAM_W+:STREAM_W];
-  wire cmd_if_fence = fence_reg[func_reg];
-  wire cmd_if_flr = flr_pend_reg[func_reg];
-  wire cmd_if_quiet = quiescent[func_reg];
-  wire cmd_if_settled = settle_reg[func_reg*2+:2] == SETTLE_LAST;
-  wire cmd_if_scrubbed = scrub_reg[func_reg*2+:2] == SC_DONE;
-  wire cmd_bound_usable = active_reg[cmd_if_stream] && !failed_reg[cmd_if_stream];
+  // Selected through the one-hot copy of the command function, which keeps
+  // the command decision a few gates deep
+  wire [STREAM_N-1:0] stream_usable = active_reg & ~failed_reg;
+  reg [FUNC_N-1:0] func_usable;
+  reg [IFW-1:0] cmd_if_state;
+  reg cmd_if_bound;
+  reg cmd_if_fence;
+  reg cmd_if_flr;
+  reg cmd_if_quiet;
+  reg cmd_if_settled;
+  reg cmd_if_scrubbed;
+  reg cmd_bound_usable;
+  integer c;
+  always @(*) begin
+    cmd_if_state     = {IFW{1'b0}};
+    cmd_if_bound     = 1'b0;
+    cmd_if_fence     = 1'b0;
+    cmd_if_flr       = 1'b0;
+    cmd_if_quiet     = 1'b0;
+    cmd_if_settled   = 1'b0;
+    cmd_if_scrubbed  = 1'b0;
+    cmd_bound_usable = 1'b0;
+    for (c = 0; c < FUNC_N; c = c + 1) begin
+      func_usable[c]   = stream_usable[stream_reg[c*STREAM_W+:STREAM_W]];
+      cmd_if_state     = cmd_if_state | (state_reg[c*IFW+:IFW] & {IFW{func_sel_reg[c]}});
+      cmd_if_bound     = cmd_if_bound | (bound_reg[c] && func_sel_reg[c]);
+      cmd_if_fence     = cmd_if_fence | (fence_reg[c] && func_sel_reg[c]);
+      cmd_if_flr       = cmd_if_flr | (flr_pend_reg[c] && func_sel_reg[c]);
+      cmd_if_quiet     = cmd_if_quiet | (quiescent[c] && func_sel_reg[c]);
+      cmd_if_settled   = cmd_if_settled | (settle_reg[c*2+:2] == SETTLE_LAST && func_sel_reg[c]);
+      cmd_if_scrubbed  = cmd_if_scrubbed | (scrub_reg[c*2+:2] == SC_DONE && func_sel_reg[c]);
+      cmd_bound_usable = cmd_bound_usable | (func_usable[c] && func_sel_reg[c]);
+    end
+  end
 
   wire cmd_flr_start = flr_evt_valid && flr_evt_func == func_reg;
 
@@ -265,14 +297,27 @@ module spk_tdi #(
   reg cmd_keyset;
   wire lock_op = op_reg == `SPK_OP_LOCK;
   wire stop_op = op_reg == `SPK_OP_STOP || op_reg == `SPK_OP_UNLOCK;
-  wire          lock_abort = cmd_if_state != `SPK_IF_UNLOCKED || !cmd_if_bound || cmd_if_fence ||
-      cmd_if_flr || cmd_flr_start || cmd_pf_reset || !cmd_bound_usable || link_reset;
+
+  // Functions that cannot lock from their own state, selected by the one-hot
+  // copy of the command function to keep the snapshot request short
+  reg [FUNC_N-1:0] lock_blocked;
+  integer b;
+  always @(*) begin
+    for (b = 0; b < FUNC_N; b = b + 1) begin
+      lock_blocked[b] = state_reg[b*IFW+:IFW] != `SPK_IF_UNLOCKED || !bound_reg[b] ||
+          fence_reg[b] || flr_pend_reg[b] || !func_usable[b];
+    end
+  end
+  wire lock_abort = |(lock_blocked & func_sel_reg) || cmd_flr_start || cmd_pf_reset || link_reset;
   wire stop_abort = op_reg == `SPK_OP_STOP && cmd_if_state == `SPK_IF_ERROR;
 
   always @(*) begin
-    cmd_state_next = cmd_state_reg;
-    done_next      = 1'b0;
-    status_next    = status_reg;
+    cmd_state_next      = cmd_state_reg;
+    done_next           = 1'b0;
+    status_next         = status_reg;
+    finish_release_next = 1'b0;
+    finish_status_next  = finish_status_reg;
+    exec_wait           = 1'b0;
     kz_valid_next  = 1'b0;
     kz_all_next    = kz_all_reg;
     cmd_bind       = 1'b0;
@@ -319,6 +364,7 @@ module spk_tdi #(
             end else begin
               cmd_state_next = C_WAIT;
               done_next      = 1'b0;
+              exec_wait      = 1'b1;
             end
           end
           `SPK_OP_START: begin
@@ -340,6 +386,7 @@ module spk_tdi #(
             end else begin
               cmd_state_next = C_WAIT;
               done_next      = 1'b0;
+              exec_wait      = 1'b1;
             end
           end
           `SPK_OP_FAIL: begin
@@ -400,36 +447,40 @@ module spk_tdi #(
       C_WAIT: begin
         if (lock_op) begin
           if (lock_abort) begin
-            cmd_state_next = C_IDLE;
-            done_next      = 1'b1;
-            status_next    = `SPK_ST_BAD_STATE;
+            cmd_state_next     = C_DONE;
+            finish_status_next = `SPK_ST_BAD_STATE;
           end else if (cmd_if_settled) begin
             cmd_state_next = C_SNAP;
           end
         end else if (stop_abort) begin
-          cmd_state_next = C_IDLE;
-          done_next      = 1'b1;
-          status_next    = `SPK_ST_BAD_STATE;
+          cmd_state_next     = C_DONE;
+          finish_status_next = `SPK_ST_BAD_STATE;
         end else if (cmd_if_settled && cmd_if_scrubbed) begin
-          cmd_release    = 1'b1;
-          cmd_state_next = C_IDLE;
-          done_next      = 1'b1;
-          status_next    = `SPK_ST_OK;
+          cmd_state_next      = C_DONE;
+          finish_release_next = 1'b1;
+          finish_status_next  = `SPK_ST_OK;
         end
       end
 
       // The snapshot is taken in the cycle cfg accepts it
       C_SNAP: begin
         if (lock_abort) begin
-          cmd_state_next = C_IDLE;
-          done_next      = 1'b1;
-          status_next    = `SPK_ST_BAD_STATE;
+          cmd_state_next     = C_DONE;
+          finish_status_next = `SPK_ST_BAD_STATE;
         end else if (snap_req_ready) begin
-          cmd_lock       = 1'b1;
-          cmd_state_next = C_IDLE;
-          done_next      = 1'b1;
-          status_next    = `SPK_ST_OK;
+          cmd_lock           = 1'b1;
+          cmd_state_next     = C_DONE;
+          finish_status_next = `SPK_ST_OK;
         end
+      end
+
+      // Every wait ends here one cycle after its decision, so the blocks
+      // follow the command state alone and drop with the release.
+      C_DONE: begin
+        cmd_release    = finish_release_reg;
+        cmd_state_next = C_IDLE;
+        done_next      = 1'b1;
+        status_next    = finish_status_reg;
       end
 
       C_ZERO: begin
@@ -472,7 +523,7 @@ module spk_tdi #(
 
     for (f = 0; f < FUNC_N; f = f + 1) begin
       locked = state_reg[f*IFW+:IFW] == `SPK_IF_LOCKED || state_reg[f*IFW+:IFW] == `SPK_IF_RUN;
-      is_cmd = func_reg == f[FUNC_W-1:0];
+      is_cmd = func_sel_reg[f];
       flr_done = flr_valid_reg && flr_reset_ready && flr_func_reg == f[FUNC_W-1:0] && flr_pend_reg[f];
 
       // command effects
@@ -576,11 +627,11 @@ module spk_tdi #(
   // --------------------------------------------------------------------------
   // A STOP fence lets queued TLPs drain, an ERROR or FLR fence discards them.
   // Units tell them apart by the state: LOCKED or RUN with the fence is STOP.
-  wire cmd_hold = cmd_state_next == C_WAIT || cmd_state_next == C_SNAP;
+  wire cmd_hold = exec_wait || cmd_state_reg == C_WAIT || cmd_state_reg == C_SNAP;
   integer g;
   always @(*) begin
     for (g = 0; g < FUNC_N; g = g + 1) begin
-      wait_next[g] = cmd_hold && func_reg == g[FUNC_W-1:0];
+      wait_next[g] = cmd_hold && func_sel_reg[g];
       fence_next[g] = state_next[g*IFW+:IFW] == `SPK_IF_ERROR || flr_pend_next[g] ||
           (wait_next[g] && stop_op);
       rx_block_next[g] = fence_next[g] || wait_next[g];
@@ -618,31 +669,33 @@ module spk_tdi #(
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      state_reg     <= {FUNC_N * IFW{1'b0}};
-      bound_reg     <= {FUNC_N{1'b0}};
-      stream_reg    <= {FUNC_N * STREAM_W{1'b0}};
-      cause_reg     <= {FUNC_N * CW{1'b0}};
-      flr_pend_reg  <= {FUNC_N{1'b0}};
-      fence_reg     <= {FUNC_N{1'b0}};
-      rx_block_reg  <= {FUNC_N{1'b0}};
-      dma_block_reg <= {FUNC_N{1'b0}};
-      wait_reg      <= {FUNC_N{1'b0}};
-      settle_reg    <= {2 * FUNC_N{1'b0}};
-      scrub_reg     <= {2 * FUNC_N{1'b0}};
-      active_reg    <= {STREAM_N{1'b0}};
-      failed_reg    <= {STREAM_N{1'b0}};
-      tx_set_reg    <= {STREAM_N{1'b0}};
-      scause_reg    <= {STREAM_N * SFW{1'b0}};
-      cmd_state_reg <= C_IDLE;
-      done_reg      <= 1'b0;
-      status_reg    <= `SPK_ST_OK;
-      kz_valid_reg  <= 1'b0;
-      kz_all_reg    <= 1'b0;
-      flr_valid_reg <= 1'b0;
-      flr_func_reg  <= {FUNC_W{1'b0}};
-      error_evt_reg <= 1'b0;
-      sfail_evt_reg <= 1'b0;
-      scrub_evt_reg <= 1'b0;
+      state_reg          <= {FUNC_N * IFW{1'b0}};
+      bound_reg          <= {FUNC_N{1'b0}};
+      stream_reg         <= {FUNC_N * STREAM_W{1'b0}};
+      cause_reg          <= {FUNC_N * CW{1'b0}};
+      flr_pend_reg       <= {FUNC_N{1'b0}};
+      fence_reg          <= {FUNC_N{1'b0}};
+      rx_block_reg       <= {FUNC_N{1'b0}};
+      dma_block_reg      <= {FUNC_N{1'b0}};
+      wait_reg           <= {FUNC_N{1'b0}};
+      settle_reg         <= {2 * FUNC_N{1'b0}};
+      scrub_reg          <= {2 * FUNC_N{1'b0}};
+      active_reg         <= {STREAM_N{1'b0}};
+      failed_reg         <= {STREAM_N{1'b0}};
+      tx_set_reg         <= {STREAM_N{1'b0}};
+      scause_reg         <= {STREAM_N * SFW{1'b0}};
+      cmd_state_reg      <= C_IDLE;
+      done_reg           <= 1'b0;
+      status_reg         <= `SPK_ST_OK;
+      finish_release_reg <= 1'b0;
+      finish_status_reg  <= `SPK_ST_OK;
+      kz_valid_reg       <= 1'b0;
+      kz_all_reg         <= 1'b0;
+      flr_valid_reg      <= 1'b0;
+      flr_func_reg       <= {FUNC_W{1'b0}};
+      error_evt_reg      <= 1'b0;
+      sfail_evt_reg      <= 1'b0;
+      scrub_evt_reg      <= 1'b0;
     end else begin
       state_reg     <= state_next;
       bound_reg     <= bound_next;
@@ -663,14 +716,16 @@ module spk_tdi #(
         failed_reg[sid_reg]          <= 1'b0;
         scause_reg[sid_reg*SFW+:SFW] <= `SPK_SFAIL_NONE;
       end
-      cmd_state_reg <= cmd_state_next;
-      done_reg      <= done_next;
-      status_reg    <= status_next;
-      kz_valid_reg  <= kz_valid_next;
-      kz_all_reg    <= kz_all_next;
-      error_evt_reg <= |to_error;
-      sfail_evt_reg <= |fail_now;
-      scrub_evt_reg <= scrub_evt_next;
+      cmd_state_reg      <= cmd_state_next;
+      done_reg           <= done_next;
+      status_reg         <= status_next;
+      finish_release_reg <= finish_release_next;
+      finish_status_reg  <= finish_status_next;
+      kz_valid_reg       <= kz_valid_next;
+      kz_all_reg         <= kz_all_next;
+      error_evt_reg      <= |to_error;
+      sfail_evt_reg      <= |fail_now;
+      scrub_evt_reg      <= scrub_evt_next;
 
       // one FLR reset request at a time, lowest function first
       if (flr_valid_reg) begin
@@ -687,12 +742,13 @@ module spk_tdi #(
   // Command fields are datapath registers taken with the command
   always @(posedge clk) begin
     if (cmd_state_reg == C_IDLE && cmd_valid) begin
-      op_reg      <= cmd_op;
-      func_reg    <= cmd_func[FUNC_W-1:0];
-      sid_reg     <= cmd_stream[STREAM_W-1:0];
-      arg_reg     <= cmd_arg;
-      func_ok_reg <= {24'd0, cmd_func} < FUNC_N;
-      sid_ok_reg  <= {24'd0, cmd_stream} < STREAM_N;
+      op_reg       <= cmd_op;
+      func_reg     <= cmd_func[FUNC_W-1:0];
+      func_sel_reg <= {{(FUNC_N - 1) {1'b0}}, 1'b1} << cmd_func[FUNC_W-1:0];
+      sid_reg      <= cmd_stream[STREAM_W-1:0];
+      arg_reg      <= cmd_arg;
+      func_ok_reg  <= {24'd0, cmd_func} < FUNC_N;
+      sid_ok_reg   <= {24'd0, cmd_stream} < STREAM_N;
     end
   end
 

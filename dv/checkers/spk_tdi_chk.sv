@@ -36,7 +36,7 @@ module spk_tdi_chk #(
   assert property (@(posedge clk) disable iff (rst) cmd_done |-> !cmd_busy);
 
   a_snap_done :
-  assert property (@(posedge clk) disable iff (rst) snap_req_valid && snap_req_ready |=> cmd_done);
+  assert property (@(posedge clk) disable iff (rst) snap_req_valid && snap_req_ready |=> ##1 cmd_done);
 
   a_flr_hold :
   assert property (@(posedge clk) disable iff (rst)
