@@ -46,6 +46,8 @@ module spk_key_load #(
   reg [STATE_W-1:0] state_next;
   reg [3:0] step_reg;
   reg [3:0] step_next;
+  reg second_reg;
+  reg second_next;
   reg dir_reg;
   reg [KEY_W-1:0] key_reg;
   reg [CTR_W-1:0] ctr_reg;
@@ -53,7 +55,9 @@ module spk_key_load #(
   // Datapath registers, not reset
   reg [127:0] rk_reg[0:ROUND_N-1];
   reg [127:0] aes_reg;
+  reg [127:0] sub_reg;
   reg [127:0] power_reg;
+  reg [254:0] wide_reg;
   reg [127:0] h_reg[0:POWER_N-1];
 
   // --------------------------------------------------------------------------
@@ -90,30 +94,92 @@ module spk_key_load #(
     endcase
   end
 
+  // The running XOR of the older words is formed beside the S-box, so the
+  // substituted word passes a single XOR on its way to every word
   wire [ 31:0] rot_word = {sub_word[7:0], sub_word[31:8]};
   wire [ 31:0] temp_word = step_reg[0] ? (rot_word ^ {24'd0, rcon}) : sub_word;
+  wire [ 31:0] older01 = older_rk[31:0] ^ older_rk[63:32];
+  wire [ 31:0] older012 = older01 ^ older_rk[95:64];
+  wire [ 31:0] older0123 = older012 ^ older_rk[127:96];
   wire [ 31:0] word0 = older_rk[31:0] ^ temp_word;
-  wire [ 31:0] word1 = older_rk[63:32] ^ word0;
-  wire [ 31:0] word2 = older_rk[95:64] ^ word1;
-  wire [ 31:0] word3 = older_rk[127:96] ^ word2;
+  wire [ 31:0] word1 = older01 ^ temp_word;
+  wire [ 31:0] word2 = older012 ^ temp_word;
+  wire [ 31:0] word3 = older0123 ^ temp_word;
   wire [127:0] next_rk = {word3, word2, word1, word0};
 
   // --------------------------------------------------------------------------
   // Hash key round and power multiply
   // --------------------------------------------------------------------------
+  // A hash key round and a power each take two cycles, because neither fits
+  // one. The round registers SubBytes, and the power its partial products.
+  wire [127:0] sub_out;
   wire [127:0] round_out;
+  wire [190:0] low_half;
+  wire [190:0] high_half;
+  wire [254:0] wide = {64'd0, low_half} ^ {high_half, 64'd0};
   wire [127:0] product;
 
-  spk_aes_round u_round (
-      .state_in  (aes_reg),
-      .round_key (newer_rk),
-      .last_round(step_reg == LAST_ROUND),
-      .state_out (round_out)
+  generate
+    for (byte_index = 0; byte_index < 16; byte_index = byte_index + 1) begin : g_round_sbox
+      spk_aes_sbox u_sbox (
+          .in_byte (aes_reg[8*byte_index+:8]),
+          .out_byte(sub_out[8*byte_index+:8])
+      );
+    end
+  endgenerate
+
+  // ShiftRows: byte 4c+r comes from byte 4((c+r) mod 4)+r
+  wire [127:0] shift_state = {
+    sub_reg[95:88],
+    sub_reg[55:48],
+    sub_reg[15:8],
+    sub_reg[103:96],
+    sub_reg[63:56],
+    sub_reg[23:16],
+    sub_reg[111:104],
+    sub_reg[71:64],
+    sub_reg[31:24],
+    sub_reg[119:112],
+    sub_reg[79:72],
+    sub_reg[39:32],
+    sub_reg[127:120],
+    sub_reg[87:80],
+    sub_reg[47:40],
+    sub_reg[7:0]
+  };
+
+  // MixColumns
+  wire [127:0] carry = (shift_state >> 7) & {16{8'h01}};
+  wire [127:0] doubled = ((shift_state & {16{8'h7f}}) << 1) ^ carry ^ (carry << 1) ^
+      (carry << 3) ^ (carry << 4);
+  wire [127:0] mix_state;
+
+  genvar column;
+  generate
+    for (column = 0; column < 4; column = column + 1) begin : g_mix
+      wire [31:0] a = shift_state[32*column+:32];
+      wire [31:0] d = doubled[32*column+:32];
+      assign mix_state[32*column+:32] = d ^ {d[7:0], d[31:8]} ^ {a[7:0], a[31:8]} ^
+          {a[15:0], a[31:16]} ^ {a[23:0], a[31:24]};
+    end
+  endgenerate
+
+  assign round_out = (step_reg == LAST_ROUND ? shift_state : mix_state) ^ newer_rk;
+
+  spk_gf128_mul_part u_low (
+      .a      (power_reg),
+      .b_half (h_reg[0][63:0]),
+      .partial(low_half)
   );
 
-  spk_gf128_mul u_mul (
+  spk_gf128_mul_part u_high (
       .a      (power_reg),
-      .b      (h_reg[0]),
+      .b_half (h_reg[0][127:64]),
+      .partial(high_half)
+  );
+
+  spk_gf128_reduce u_reduce (
+      .wide   (wide_reg),
       .product(product)
   );
 
@@ -121,8 +187,9 @@ module spk_key_load #(
   // Control
   // --------------------------------------------------------------------------
   always @(*) begin
-    state_next = state_reg;
-    step_next  = step_reg;
+    state_next  = state_reg;
+    step_next   = step_reg;
+    second_next = 1'b0;
     case (state_reg)
       ST_IDLE: begin
         if (start) begin
@@ -131,16 +198,22 @@ module spk_key_load #(
         end
       end
       ST_EXPAND: begin
-        step_next = step_reg + 4'd1;
-        if (step_reg == LAST_ROUND) begin
-          state_next = ST_POWER;
-          step_next  = 4'd1;
+        second_next = !second_reg;
+        if (second_reg) begin
+          step_next = step_reg + 4'd1;
+          if (step_reg == LAST_ROUND) begin
+            state_next = ST_POWER;
+            step_next  = 4'd1;
+          end
         end
       end
       ST_POWER: begin
-        step_next = step_reg + 4'd1;
-        if (step_reg == POWER_N - 1) begin
-          state_next = ST_WAIT;
+        second_next = !second_reg;
+        if (second_reg) begin
+          step_next = step_reg + 4'd1;
+          if (step_reg == POWER_N - 1) begin
+            state_next = ST_WAIT;
+          end
         end
       end
       ST_WAIT: begin
@@ -161,17 +234,20 @@ module spk_key_load #(
     // The staging registers feed a wave in flight, so a granted wave always
     // runs to its end. The bank then leaves the key invalid.
     if (abort && state_reg != ST_WAVE && !(state_reg == ST_WAIT && wave_grant)) begin
-      state_next = ST_IDLE;
+      state_next  = ST_IDLE;
+      second_next = 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
-      step_reg  <= 4'd0;
+      state_reg  <= ST_IDLE;
+      step_reg   <= 4'd0;
+      second_reg <= 1'b0;
     end else begin
-      state_reg <= state_next;
-      step_reg  <= step_next;
+      state_reg  <= state_next;
+      step_reg   <= step_next;
+      second_reg <= second_next;
     end
   end
 
@@ -207,7 +283,9 @@ module spk_key_load #(
         h_reg[index] <= 128'd0;
       end
       aes_reg   <= 128'd0;
+      sub_reg   <= 128'd0;
       power_reg <= 128'd0;
+      wide_reg  <= 255'd0;
     end else begin
       if (state_reg == ST_IDLE && start) begin
         rk_reg[ROUND_N-2] <= start_data[127:0];
@@ -215,7 +293,10 @@ module spk_key_load #(
         aes_reg           <= start_data[127:0];
       end
 
-      if (state_reg == ST_EXPAND) begin
+      if (state_reg == ST_EXPAND && !second_reg) begin
+        sub_reg <= sub_out;
+      end
+      if (state_reg == ST_EXPAND && second_reg) begin
         aes_reg <= round_out;
         if (step_reg != LAST_ROUND) begin
           for (index = 0; index < ROUND_N - 1; index = index + 1) begin
@@ -226,11 +307,14 @@ module spk_key_load #(
       end
 
       // H from the last round, then H^2 to H^8
-      if (state_reg == ST_EXPAND && step_reg == LAST_ROUND) begin
+      if (state_reg == ST_EXPAND && second_reg && step_reg == LAST_ROUND) begin
         h_reg[0]  <= round_out;
         power_reg <= round_out;
       end
-      if (state_reg == ST_POWER) begin
+      if (state_reg == ST_POWER && !second_reg) begin
+        wide_reg <= wide;
+      end
+      if (state_reg == ST_POWER && second_reg) begin
         power_reg <= product;
         for (index = 1; index < POWER_N; index = index + 1) begin
           if (step_reg == index[3:0]) begin

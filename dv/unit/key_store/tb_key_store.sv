@@ -22,7 +22,9 @@ module tb_key_store;
   localparam WORDS = 25;
   localparam RING = 32;
   localparam TIMEOUT = 20000;
-  localparam LOAD_IDLE_CYCLES = 37;
+  // A load on an idle store takes a fixed time, well inside the limit
+  localparam LOAD_IDLE_CYCLES = 58;
+  localparam LOAD_LIMIT_CYCLES = 200;
 
   // --------------------------------------------------------------------------
   // Clock and design under test
@@ -637,6 +639,8 @@ module tb_key_store;
 
     $display("%s: load time %0d..%0d cycles, longest gap wait %0d", test_name, load_time_min,
              load_time_max, gap_wait_max);
+    `KS_CHECK(load_time_max <= LOAD_LIMIT_CYCLES, $sformatf(
+              "longest load %0d cycles, limit %0d", load_time_max, LOAD_LIMIT_CYCLES));
     $display("%s: zeroize all %0d cycles after rst (random gap wait), %0d on command (no wait)",
              test_name, zero_all_cycles, zero_command_cycles);
     $display("%s: %0d loads, %0d refused, %0d aborted, %0d messages, %0d/%0d waves", test_name,

@@ -77,7 +77,7 @@ neighbouring unit, as noted.
 | Key-set switch under full traffic | no idle beat, nothing dropped | at most 2 cycles | `make test-tx_stream` |
 | Parser and router, last beat in to last beat out | 4 cycles | | `make test-rx_router` |
 | Locked-field write, last beat to ERROR event | 3 cycles | | `make test-rx_router` |
-| Key load, handshake to key valid | 37 cycles | | `make test-key_store` |
+| Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 4 cycles | | `make test-dma` |
 | Interleaved 64-byte completions | one row a cycle | full rate | `make test-dma` |
 | Receive release, last beat to first AXI beat | 25 to 27 cycles over 8 TLPs | at most 24 | `make test-top-stream` |
