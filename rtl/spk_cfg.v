@@ -748,6 +748,24 @@ module spk_cfg #(
     end
   end
 
+  // VF base in 64 KiB units. The function index is added to the low bits
+  // only, and their carry selects the upper bits or their registered
+  // increment. The increment lags a VF BAR write by one cycle, which the
+  // snapshot never sees because it starts at least two cycles after a write.
+  localparam LOW_W = FUNC_W + 1;
+  localparam HIGH_W = 48 - FUNC_W;
+  reg  [HIGH_W-1:0] vf_high_next_reg;
+  wire [ LOW_W-1:0] vf_low_sum = {1'b0, vf_bar_reg[16+:FUNC_W]} +
+      {1'b0, op_func_reg - {{(FUNC_W - 1) {1'b0}}, 1'b1}};
+  wire [HIGH_W-1:0] vf_high = vf_bar_reg[63:16+FUNC_W];
+  wire [      47:0] vf_base = {
+    vf_low_sum[FUNC_W] ? vf_high_next_reg : vf_high, vf_low_sum[FUNC_W-1:0]
+  };
+
+  always @(posedge clk) begin
+    vf_high_next_reg <= vf_high + 1'b1;
+  end
+
   // Selection of the operated function, datapath registers
   always @(posedge clk) begin
     sel_pf        <= op_func_reg == {FUNC_W{1'b0}};
@@ -760,7 +778,7 @@ module spk_cfg #(
     sel_dc2       <= dc2_reg[op_func_reg*5+:5];
     sel_msix_en   <= msix_en_reg[op_func_reg];
     sel_msix_mask <= msix_mask_reg[op_func_reg];
-    sel_vf_base   <= vf_bar_reg[63:16] + {{(48 - FUNC_W) {1'b0}}, op_func_reg} - 48'd1;
+    sel_vf_base   <= vf_base;
   end
 
   always @(posedge clk) begin

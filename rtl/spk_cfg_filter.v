@@ -65,12 +65,30 @@ module spk_cfg_filter #(
   // --------------------------------------------------------------------------
   // Selected function
   // --------------------------------------------------------------------------
-  wire [`SPK_IF_W-1:0] state = if_state[wf_func*`SPK_IF_W+:`SPK_IF_W];
-  wire locked = state != `SPK_IF_UNLOCKED;
+  // One decoded select drives every field of the function, and the state is
+  // reduced to two flags before it
+  wire [FUNC_N-1:0] func_sel = {{(FUNC_N - 1) {1'b0}}, 1'b1} << wf_func;
+  reg locked;
+  reg in_error;
+  reg cur_bm;
+  reg [8:0] cur_dc;
+  reg [4:0] cur_dc2;
+  integer f;
+  always @(*) begin
+    locked   = 1'b0;
+    in_error = 1'b0;
+    cur_bm   = 1'b0;
+    cur_dc   = 9'd0;
+    cur_dc2  = 5'd0;
+    for (f = 0; f < FUNC_N; f = f + 1) begin
+      locked   = locked | (func_sel[f] && if_state[f*`SPK_IF_W+:`SPK_IF_W] != `SPK_IF_UNLOCKED);
+      in_error = in_error | (func_sel[f] && if_state[f*`SPK_IF_W+:`SPK_IF_W] == `SPK_IF_ERROR);
+      cur_bm   = cur_bm | (func_sel[f] && bm_en[f]);
+      cur_dc   = cur_dc | (devctl[f*9+:9] & {9{func_sel[f]}});
+      cur_dc2  = cur_dc2 | (devctl2[f*5+:5] & {5{func_sel[f]}});
+    end
+  end
   wire govern_locked = any_vf_locked || (is_pf && locked);
-  wire cur_bm = bm_en[wf_func];
-  wire [8:0] cur_dc = devctl[wf_func*9+:9];
-  wire [4:0] cur_dc2 = devctl2[wf_func*5+:5];
 
   // Device Control [14:8] as read back, MPS codes above 256 bytes stored as 256
   wire [6:0] cur_dc_high = {cur_dc[8:6], cur_dc[5], cur_dc[4], cur_dc[3], cur_dc[2]};
@@ -140,7 +158,7 @@ module spk_cfg_filter #(
   wire bus_change = any_locked && wf_bus != bus;
   wire govern_error = govern_change && govern_locked;
   // Initiate FLR to a function in ERROR resets its registers and raises nothing
-  wire flr_in_error = state == `SPK_IF_ERROR && wf_reg == R_DEVCTL && flr_write;
+  wire flr_in_error = in_error && wf_reg == R_DEVCTL && flr_write;
   wire own_error = locked && own_change && !flr_in_error;
 
   always @(*) begin
