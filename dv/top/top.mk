@@ -60,8 +60,8 @@ TOP_TESTS += test-top-model
 # set to about four times the cycles of a passing run.
 # The cases that do not yet finish against the design stop at 60,000 cycles,
 # which bounds the run time of the suite. They stand in the known-issues list,
-# and each gets back the limit it needs once it passes (top-review needs about
-# 150,000 cycles for its orphaned-tag timeouts).
+# and each gets back the limit it needs once it passes. top-review has its
+# own limit of 150,000 cycles for its orphaned-tag timeouts.
 TOP_CASES := \
     top-enum:large:1:12000 \
     top-mmio-clear:large:2:30000 \
@@ -74,7 +74,7 @@ TOP_CASES := \
     top-credits:large:9:60000 \
     top-special:large:10:15000 \
     top-counter-max:large:11:10000 \
-    top-review:large:12:60000 \
+    top-review:large:12:150000 \
     top-random:large:13:60000 \
     top-random-2:large:21:60000 \
     top-stream-small:small:14:60000 \

@@ -109,8 +109,10 @@ integration.
     cause (router lookup or tag table) is not found yet.
   - `test-top-reset`, `-link-reset`: a request sent in the first cycles after
     a reset gets no completion.
-  - `test-top-review`: Initiate FLR written to a function in ERROR does not
-    reset its registers, and the zeroize segment stalls.
+  - `test-top-review`: the reference model keeps a VF's stream assignment
+    across a PF reset, and in the zeroize segment it drops the keys before the
+    command reaches the design and is not told of the transmit stream failure
+    that follows, so it waits for traffic that the fence discards.
   - `test-top-credits`, `-random`, `-random-2`: do not finish, with the faults
     above.
   - The cases that do not finish stop at 60,000 cycles to bound the run time.
