@@ -77,7 +77,7 @@ neighbouring unit, as noted.
 | Key-set switch under full traffic | no idle beat, nothing dropped | at most 2 cycles | `make test-tx_stream` |
 | Parser and router, last beat in to last beat out | 4 cycles | | `make test-rx_router` |
 | Locked-field write, last beat to ERROR event | 3 cycles | | `make test-rx_router` |
-| Key load, handshake to key valid | 37 cycles | | `make test-key_store` |
+| Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 4 cycles | | `make test-dma` |
 | Interleaved 64-byte completions | one row a cycle | full rate | `make test-dma` |
 | Receive release, last beat to first AXI beat | 25 to 27 cycles over 8 TLPs | at most 24 | `make test-top-stream` |
@@ -109,8 +109,10 @@ integration.
     cause (router lookup or tag table) is not found yet.
   - `test-top-reset`, `-link-reset`: a request sent in the first cycles after
     a reset gets no completion.
-  - `test-top-review`: Initiate FLR written to a function in ERROR does not
-    reset its registers, and the zeroize segment stalls.
+  - `test-top-review`: the reference model keeps a VF's stream assignment
+    across a PF reset, and in the zeroize segment it drops the keys before the
+    command reaches the design and is not told of the transmit stream failure
+    that follows, so it waits for traffic that the fence discards.
   - `test-top-credits`, `-random`, `-random-2`: do not finish, with the faults
     above.
   - The cases that do not finish stop at 60,000 cycles to bound the run time.
