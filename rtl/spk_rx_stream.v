@@ -146,7 +146,7 @@ module spk_rx_stream #(
   localparam DW_N = DATA_W / 32;
   localparam LDW = $clog2(DW_N);
   localparam REC_W = 103 + FUNC_W + STREAM_W + KEY_W + ROW_W + LDW;
-  localparam SE_W = 4 + 3 * LDW + 1 + ROW_W + 1 + 1 + 3 + 128 + REC_W;
+  localparam SE_W = 4 + 3 * LDW + 1 + ROW_W + 1 + 1 + 3 + 128 + REC_W + 2 + 3 * LDW + 1 + ROW_W;
   // Every posted TLP may leave one partial row.
   localparam P_ROWS = (PD_N * 16) / (DATA_W / 8) + PH_N;
   localparam PA_W = $clog2(P_ROWS);

@@ -166,6 +166,13 @@ module spk_rx_stream_in #(
   localparam S_LKC = S_LKOK + 1;
   localparam S_RXTAG = S_LKC + 3;
   localparam S_REC = S_RXTAG + 128;
+  // second store context: the head of a TLP that starts in segment 1
+  localparam S_B_EN = S_REC + REC_W;
+  localparam S_B_CPL = S_B_EN + 1;
+  localparam S_B_SH = S_B_CPL + 1;
+  localparam S_B_P = S_B_SH + LDW;
+  localparam S_B_N = S_B_P + LDW;
+  localparam S_B_ROW = S_B_N + LDW + 1;
 
   // discard flag of prefix DW0
   localparam [31:0] PFX_DISC_CLEAR = 32'hFFEF_FFFF;
@@ -452,6 +459,7 @@ module spk_rx_stream_in #(
   wire [  DW_N-1:0] dw_text    [0:1];
   wire [      95:0] c_iv       [0:1];
   wire [ POS_W-1:0] c_next_pos [0:1];
+  wire              c_row_full [0:1];
 
   genvar k;
   generate
@@ -501,6 +509,7 @@ module spk_rx_stream_in #(
       assign c_p[g] = lane;
       assign c_q[g] = fill[LDW-1:0];
       assign c_two[g] = rec[R_CAND] && ctx_end[g] && (fill > BEAT_LANES);
+      assign c_row_full[g] = fill >= BEAT_LANES;
       assign c_sh[g] = rec[R_T+:LDW] + first[LDW-1:0] - start[LDW-1:0] - FIRST_LANE;
       assign dw_aad[g] = c_start[g] ? aad_run << FIRST_LANE : {DW_N{1'b0}};
       assign dw_text[g] = msg ? text_run << FIRST_LANE : {DW_N{1'b0}};
@@ -535,10 +544,14 @@ module spk_rx_stream_in #(
   wire msg_here = c_start[0] || c_start[1];
   wire msg_ctx = c_start[1];
 
-  // A beat splits into two GCM beats when its two contexts both need a side
-  // record, or the first one's message runs over the second one's lanes.
+  // A beat splits into two GCM beats when its two contexts both need an end
+  // record, or the first one's message runs over the second one's lanes. The
+  // rows of both go in one side record when the second context neither ends
+  // nor fills a row in this beat.
+  wire second_head = !ctx_end[1] && !c_row_full[1];
   wire split = (SEG_N > 1) && ctx_val[0] && ctx_val[1] &&
-      ((c_rec[0][R_CAND] && c_rec[1][R_CAND]) || (c_act[0] && c_act[1]) || c_cut[0]);
+      ((c_rec[0][R_CAND] && c_rec[1][R_CAND] && !second_head) || (c_act[0] && c_act[1]) ||
+       c_cut[0]);
 
   // --------------------------------------------------------------------------
   // Early GCM descriptors
@@ -993,7 +1006,14 @@ module spk_rx_stream_in #(
     for (c = 0; c < 2; c = c + 1) begin
       if (c == 0 ? ph_c0 : ph_c1) begin
         // own lookup when the context starts a stream TLP in this phase
-        if (s1_crec_reg[c][R_CAND]) begin
+        if (s1_crec_reg[c][R_CAND] && c == 1 && ph_c0 && s1_crec_reg[0][R_CAND]) begin
+          se[S_B_EN] = !s1_crec_reg[c][R_MSG] || (s1_msg_ctx_reg ? lk_ok_fresh : open_lk_ok_reg);
+          se[S_B_CPL] = s1_crec_reg[c][R_CLS+:2] == CLS_CPL;
+          se[S_B_SH+:LDW] = s1_csh_reg[c];
+          se[S_B_P+:LDW] = s1_cp_reg[c];
+          se[S_B_N+:LDW+1] = s1_cn_reg[c];
+          se[S_B_ROW+:ROW_W] = s1_crec_reg[c][R_ROW+:ROW_W];
+        end else if (s1_crec_reg[c][R_CAND]) begin
           se[S_EN] = !s1_crec_reg[c][R_MSG] ||
               ((s1_cnew_reg[c] && s1_msg_ctx_reg == c[0]) ? lk_ok_fresh : open_lk_ok_reg);
           se[S_FIRST] = s1_cnew_reg[c];

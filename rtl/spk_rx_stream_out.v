@@ -116,6 +116,12 @@ module spk_rx_stream_out #(
   localparam S_N = S_P + LDW;
   localparam S_ROW = S_N + LDW + 1;
   localparam S_EV = S_ROW + ROW_W;
+  localparam S_B_EN = S_EV + 1 + 1 + 3 + 128 + REC_W;
+  localparam S_B_CPL = S_B_EN + 1;
+  localparam S_B_SH = S_B_CPL + 1;
+  localparam S_B_P = S_B_SH + LDW;
+  localparam S_B_N = S_B_P + LDW;
+  localparam S_B_ROW = S_B_N + LDW + 1;
 
   // verdict record: {rows, first row, lookup ok, cause, received tag, record}
   localparam V_LKOK = 0;
@@ -146,6 +152,8 @@ module spk_rx_stream_out #(
   reg pend_ev_reg;
 
   reg [DATA_W-1:0] rot;
+  reg [DATA_W-1:0] rot_b;
+  reg [DATA_W-1:0] head_b;
   reg [DATA_W-1:0] acc_in;
   reg [DATA_W-1:0] row_full;
   reg [DATA_W-1:0] leftover;
@@ -154,9 +162,18 @@ module spk_rx_stream_out #(
   reg [LDW-1:0] q;
   integer l;
 
+  // head of a second TLP in the beat, which fills no row yet
+  wire st_b_en = beat && se_head[S_B_EN];
+  wire [LDW-1:0] st_b_sh = se_head[S_B_SH+:LDW];
+  wire [LDW-1:0] st_b_p = se_head[S_B_P+:LDW];
+  wire [LDW:0] st_b_n = se_head[S_B_N+:LDW+1];
+  wire [LDW+1:0] st_b_tot = {2'b00, st_b_p} + {1'b0, st_b_n};
+
   always @* begin
     for (l = 0; l < DW_N; l = l + 1) begin
       rot[32*l+:32] = gcm_out_beat_data[32*((l+DW_N-{{(32-LDW) {1'b0}}, st_sh})%DW_N)+:32];
+      rot_b[32*l+:32] = gcm_out_beat_data[32*((l+DW_N-{{(32-LDW) {1'b0}}, st_b_sh})%DW_N)+:32];
+      head_b[32*l+:32] = (l >= st_b_p && l < st_b_tot) ? rot_b[32*l+:32] : 32'd0;
     end
     acc_in = st_first ? {DATA_W{1'b0}} : acc_reg;
     tot = {2'b00, st_p} + {1'b0, st_n};
@@ -197,6 +214,15 @@ module spk_rx_stream_out #(
       rows_before + {7'd0, emit1} + {7'd0, emit2} : 8'd0;
   wire [VQ_W-1:0] ev_vq = {ev_rows, pstart_now, se_head[S_EV+1+:V_REC+REC_W]};
 
+  reg [DATA_W-1:0] pend_data_reg;
+  reg [ROW_W-1:0] pend_row_reg;
+  reg pend_cpl_reg;
+
+  // rows written before the second TLP's first row
+  wire [PA_W-1:0] ptr_after_one = p_next(pw_ptr_reg);
+  wire [PA_W-1:0] b_pstart = (emit1 && !st_cpl) ? ((emit2 && !st_cpl) ? p_next(ptr_after_one) :
+      ptr_after_one) : pw_ptr_reg;
+
   reg w_valid_reg;
   reg w_cpl_reg;
   reg [ROW_W-1:0] w_row_reg;
@@ -218,28 +244,39 @@ module spk_rx_stream_out #(
         w_cpl_reg <= st_cpl;
         if (!st_cpl) pw_ptr_reg <= p_next(pw_ptr_reg);
       end else if (pend_reg) begin
-        w_cpl_reg <= cpl_reg;
-        if (!cpl_reg) pw_ptr_reg <= p_next(pw_ptr_reg);
+        w_cpl_reg <= pend_cpl_reg;
+        if (!pend_cpl_reg) pw_ptr_reg <= p_next(pw_ptr_reg);
       end
-      if (st_en) cpl_reg <= st_cpl;
+      if (st_b_en) cpl_reg <= se_head[S_B_CPL];
+      else if (st_en) cpl_reg <= st_cpl;
     end
   end
 
   always @(posedge clk) begin
-    if (st_en) begin
+    if (st_b_en) begin
+      rows_reg <= 8'd0;
+      acc_reg <= head_b;
+      pstart_reg <= b_pstart;
+      crow_reg <= se_head[S_B_ROW+:ROW_W];
+    end else if (st_en) begin
       rows_reg <= rows_before + {7'd0, emit1};
       acc_reg <= leftover;
       pstart_reg <= pstart_now;
       crow_reg <= emit1 ? row_now + 1'b1 : row_now;
+    end
+    if (emit2) begin
+      pend_data_reg <= leftover;
+      pend_row_reg <= row_now + 1'b1;
+      pend_cpl_reg <= st_cpl;
     end
     if (emit1) begin
       w_row_reg  <= row_now;
       w_prow_reg <= pw_ptr_reg;
       w_data_reg <= emit1_data;
     end else if (pend_reg) begin
-      w_row_reg  <= crow_reg;
+      w_row_reg  <= pend_row_reg;
       w_prow_reg <= pw_ptr_reg;
-      w_data_reg <= acc_reg;
+      w_data_reg <= pend_data_reg;
     end
     pend_rec_reg <= ev_vq;
   end
