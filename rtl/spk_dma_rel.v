@@ -87,18 +87,35 @@ module spk_dma_rel #(
   wire pick_found = |candidate;
   wire [TAG_W-1:0] pick = (|candidate_upper) ? pick_upper : pick_any;
 
-  always @(*) begin
-    pick_upper = {TAG_W{1'b0}};
-    pick_any   = {TAG_W{1'b0}};
-    for (i = TAG_N - 1; i >= 0; i = i - 1) begin
-      upper_mask[i] = (i[TAG_W-1:0] >= rr_reg);
-      if (candidate[i] && (i[TAG_W-1:0] >= rr_reg)) begin
-        pick_upper = i[TAG_W-1:0];
+  // Index of the lowest set bit. The bits below each position are found by
+  // an OR prefix of log2 depth, so no priority chain runs across the vector.
+  function automatic [TAG_W-1:0] lowest_set(input [TAG_N-1:0] vec);
+    reg [TAG_N-1:0] below;
+    reg [TAG_N-1:0] first;
+    reg [TAG_N-1:0] mask;
+    integer k;
+    integer b;
+    begin
+      below = vec << 1;
+      for (k = 1; k < TAG_N; k = k * 2) begin
+        below = below | (below << k);
       end
-      if (candidate[i]) begin
-        pick_any = i[TAG_W-1:0];
+      first = vec & ~below;
+      for (b = 0; b < TAG_W; b = b + 1) begin
+        for (k = 0; k < TAG_N; k = k + 1) begin
+          mask[k] = ((k >> b) & 1) != 0;
+        end
+        lowest_set[b] = |(first & mask);
       end
     end
+  endfunction
+
+  always @(*) begin
+    for (i = 0; i < TAG_N; i = i + 1) begin
+      upper_mask[i] = (i[TAG_W-1:0] >= rr_reg);
+    end
+    pick_upper = lowest_set(candidate & upper_mask);
+    pick_any   = lowest_set(candidate);
   end
 
   // --------------------------------------------------------------------------

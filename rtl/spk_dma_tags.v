@@ -109,8 +109,9 @@ module spk_dma_tags #(
   reg     [  FUNC_W-1:0] func_reg                                           [0:TAG_N-1];
   reg                    prot_valid_reg                                     [0:TAG_N-1];
   reg     [STREAM_W-1:0] prot_stream_reg                                    [0:TAG_N-1];
-  reg     [         6:0] addr_reg                                           [0:TAG_N-1];
+  reg     [         6:0] laddr_reg                                          [0:TAG_N-1];
   reg     [         8:0] beats_reg                                          [0:TAG_N-1];
+  reg     [   CNT_W-1:0] left_reg                                           [0:TAG_N-1];
   reg                    last_reg                                           [0:TAG_N-1];
   reg     [   CNT_W-1:0] claimed_reg                                        [0:TAG_N-1];
   reg     [   CNT_W-1:0] pending_reg                                        [0:TAG_N-1];
@@ -142,29 +143,34 @@ module spk_dma_tags #(
   // A tag accepts completions in address order. The claimed row count is the
   // claim, because a completion hits only where the previous one ended. A
   // completion for a tag whose MRd still waits in the transmit queue is
-  // unexpected, because the tag could otherwise fail and retire early.
+  // unexpected, because the tag could otherwise fail and retire early. The
+  // rows left and the next lower address are kept per tag, so no adder
+  // follows the table read.
   wire [1:0] lk_state = state_reg[cl_tag];
   wire lk_open = (lk_state == ST_LIVE) && sent_reg[cl_tag] && !closed_reg[cl_tag];
   wire lk_func_ok = (func_reg[cl_tag] == cl_func);
   wire          lk_prot_ok = (prot_valid_reg[cl_tag] == cl_stream_valid) &&
       (!cl_stream_valid || (prot_stream_reg[cl_tag] == cl_stream));
   wire [CNT_W-1:0] lk_claimed = claimed_reg[cl_tag];
-  wire [6:0] lk_offset = {lk_claimed[6-ROW_SHIFT:0], {ROW_SHIFT{1'b0}}};
-  wire [CNT_W-1:0] lk_rows_left = beats_reg[cl_tag][CNT_W-1:0] - lk_claimed;
+  wire [CNT_W-1:0] lk_rows_left = left_reg[cl_tag];
   wire [12:0] lk_bytes_left = {{(13 - CNT_W - ROW_SHIFT) {1'b0}}, lk_rows_left, {ROW_SHIFT{1'b0}}};
   wire [12:0] lk_cpl_bytes = {cl_len_dw, 2'b00};
-  wire [6:0] lk_laddr = addr_reg[cl_tag] + lk_offset;
+  wire [6:0] lk_laddr = laddr_reg[cl_tag];
   wire          lk_len_ok = (cl_len_dw != 11'd0) && (cl_len_dw[ROW_SHIFT-3:0] == 0) &&
       (lk_cpl_bytes <= lk_bytes_left);
   wire lk_bcnt_ok = ({1'b0, cl_bcnt} == lk_bytes_left);
   wire lk_match = cl_valid && lk_open && lk_func_ok && lk_prot_ok;
   wire lk_sc = (cl_status == `SPK_CPL_SC);
   reg [CLAIM_W:0] claim_count_reg;
-  wire claim_room = (claim_count_reg != CLAIM_N);
+  // The count takes a claim from the registered hit, one cycle late, and the
+  // room check counts that hit as well.
+  wire claim_room = (claim_count_reg != CLAIM_N) &&
+      !(cl_hit && (claim_count_reg == CLAIM_N - 1));
   wire          lk_claim = lk_match && lk_sc && lk_len_ok && lk_bcnt_ok &&
       (cl_laddr == lk_laddr) && claim_room;
   wire lk_error = lk_match && !lk_sc;
   wire [CNT_W-1:0] lk_rows = cl_len_dw[ROW_SHIFT-2+CNT_W-1:ROW_SHIFT-2];
+  wire [6:0] lk_step = {lk_rows[6-ROW_SHIFT:0], {ROW_SHIFT{1'b0}}};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -183,14 +189,15 @@ module spk_dma_tags #(
   // --------------------------------------------------------------------------
   // Verdicts arrive in completion order, so the oldest claim names the rows
   // that a failing completion gives back.
-  reg [CNT_W-1:0] claim_first_reg[0:CLAIM_N-1];
+  reg [CNT_W-1:0] claim_end_reg[0:CLAIM_N-1];
   reg [CNT_W-1:0] claim_rows_reg[0:CLAIM_N-1];
   reg [CLAIM_W-1:0] claim_wr_reg;
   reg [CLAIM_W-1:0] claim_rd_reg;
 
   wire [TAG_W-1:0] vd_tag = cv_tag;
-  wire [CNT_W-1:0] vd_first = claim_first_reg[claim_rd_reg];
+  wire [CNT_W-1:0] vd_end = claim_end_reg[claim_rd_reg];
   wire [CNT_W-1:0] vd_rows = claim_rows_reg[claim_rd_reg];
+  wire [6:0] vd_step = {vd_rows[6-ROW_SHIFT:0], {ROW_SHIFT{1'b0}}};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -198,7 +205,7 @@ module spk_dma_tags #(
       claim_rd_reg    <= {CLAIM_W{1'b0}};
       claim_count_reg <= {(CLAIM_W + 1) {1'b0}};
       for (t = 0; t < CLAIM_N; t = t + 1) begin
-        claim_first_reg[t] <= {CNT_W{1'b0}};
+        claim_end_reg[t]   <= {CNT_W{1'b0}};
         claim_rows_reg[t]  <= {CNT_W{1'b0}};
       end
     end else if (link_reset) begin
@@ -212,11 +219,11 @@ module spk_dma_tags #(
       if (cv_valid) begin
         claim_rd_reg <= claim_rd_reg + 1'b1;
       end
-      claim_count_reg <= claim_count_reg + {{CLAIM_W{1'b0}}, lk_claim} -
+      claim_count_reg <= claim_count_reg + {{CLAIM_W{1'b0}}, cl_hit} -
           {{CLAIM_W{1'b0}}, cv_valid};
     end
     if (!rst && lk_claim) begin
-      claim_first_reg[claim_wr_reg] <= lk_claimed;
+      claim_end_reg[claim_wr_reg]   <= lk_claimed + lk_rows;
       claim_rows_reg[claim_wr_reg]  <= lk_rows;
     end
   end
@@ -292,42 +299,89 @@ module spk_dma_tags #(
   end
 
   // --------------------------------------------------------------------------
-  // Retirement
+  // Retirement and free tag
   // --------------------------------------------------------------------------
+  // Index of the lowest set bit. The bits below each position are found by
+  // an OR prefix of log2 depth, so no priority chain runs across the vector.
+  function automatic [TAG_W-1:0] lowest_set(input [TAG_N-1:0] vec);
+    reg [TAG_N-1:0] below;
+    reg [TAG_N-1:0] first;
+    reg [TAG_N-1:0] mask;
+    integer k;
+    integer b;
+    begin
+      below = vec << 1;
+      for (k = 1; k < TAG_N; k = k * 2) begin
+        below = below | (below << k);
+      end
+      first = vec & ~below;
+      for (b = 0; b < TAG_W; b = b + 1) begin
+        for (k = 0; k < TAG_N; k = k + 1) begin
+          mask[k] = ((k >> b) & 1) != 0;
+        end
+        lowest_set[b] = |(first & mask);
+      end
+    end
+  endfunction
+
+  // Both picks are registered. A tag ready to retire stays ready until it
+  // retires, so the pick of one cycle retires in the next, and that tag is
+  // left out of the next pick. The lowest free tag is picked twice, with and
+  // without the tag offered now, and the allocation selects between them.
+  reg [TAG_N-1:0] ev_counted;
   reg [TAG_N-1:0] retire_req;
   reg [TAG_N-1:0] free_vec;
+  reg [TAG_N-1:0] free_other;
   reg [TAG_W-1:0] retire_pick;
   reg [TAG_W-1:0] free_pick;
+  reg [TAG_W-1:0] free_other_pick;
+  reg             retire_valid_reg;
+  reg [TAG_W-1:0] retire_tag_reg;
+  reg             free_valid_reg;
+  reg [TAG_W-1:0] free_tag_reg;
 
   always @(*) begin
     for (t = 0; t < TAG_N; t = t + 1) begin
       free_vec[t] = (state_reg[t] == ST_FREE);
+      free_other[t] = free_vec[t] && !(free_valid_reg && (free_tag_reg == t[TAG_W-1:0]));
       retire_req[t] = released_reg[t] && sent_reg[t] && (pending_reg[t] == {CNT_W{1'b0}}) &&
-          (((state_reg[t] == ST_LIVE) &&
-            (closed_reg[t] || (claimed_reg[t] == beats_reg[t][CNT_W-1:0]))) ||
+          !ev_counted[t] && !(retire_valid_reg && (retire_tag_reg == t[TAG_W-1:0])) &&
+          (((state_reg[t] == ST_LIVE) && (closed_reg[t] || (left_reg[t] == {CNT_W{1'b0}}))) ||
            ((state_reg[t] == ST_ORPH) && (age_reg[t] >= AGE_ORPHAN)));
     end
   end
 
-  // priority encoders
+  // lowest tag first
   always @(*) begin
-    retire_pick = {TAG_W{1'b0}};
-    free_pick   = {TAG_W{1'b0}};
-    for (t = TAG_N - 1; t >= 0; t = t - 1) begin
-      if (retire_req[t]) begin
-        retire_pick = t[TAG_W-1:0];
-      end
-      if (free_vec[t]) begin
-        free_pick = t[TAG_W-1:0];
+    retire_pick     = lowest_set(retire_req);
+    free_pick       = lowest_set(free_vec);
+    free_other_pick = lowest_set(free_other);
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      retire_valid_reg <= 1'b0;
+      retire_tag_reg   <= {TAG_W{1'b0}};
+      free_valid_reg   <= 1'b0;
+      free_tag_reg     <= {TAG_W{1'b0}};
+    end else begin
+      retire_valid_reg <= |retire_req;
+      retire_tag_reg   <= retire_pick;
+      if (alloc_valid) begin
+        free_valid_reg <= |free_other;
+        free_tag_reg   <= free_other_pick;
+      end else begin
+        free_valid_reg <= |free_vec;
+        free_tag_reg   <= free_pick;
       end
     end
   end
 
-  assign retire_valid = |retire_req;
-  assign retire_tag   = retire_pick;
-  assign retire_func  = func_reg[retire_pick];
-  assign free_valid   = |free_vec;
-  assign free_tag     = free_pick;
+  assign retire_valid = retire_valid_reg;
+  assign retire_tag   = retire_tag_reg;
+  assign retire_func  = func_reg[retire_tag_reg];
+  assign free_valid   = free_valid_reg;
+  assign free_tag     = free_tag_reg;
 
   // --------------------------------------------------------------------------
   // Per-tag update
@@ -354,16 +408,17 @@ module spk_dma_tags #(
     for (t = 0; t < TAG_N; t = t + 1) begin
       ev_alloc[t] = alloc_valid && (alloc_tag == t[TAG_W-1:0]);
       ev_claim[t] = lk_claim && (cl_tag == t[TAG_W-1:0]);
+      ev_counted[t] = cl_hit && (cl_row[TAG_W+SLOT_W-1:SLOT_W] == t[TAG_W-1:0]);
       ev_error[t] = lk_error && (cl_tag == t[TAG_W-1:0]);
       ev_verdict[t] = cv_valid && (vd_tag == t[TAG_W-1:0]);
       ev_rollback[t] = ev_verdict[t] && cv_fail && !ev_claim[t] &&
-          ((vd_first + vd_rows) == claimed_reg[t]);
+          (vd_end == claimed_reg[t]);
       ev_release[t] = rel_done_valid && (rel_done_tag == t[TAG_W-1:0]);
       ev_sent[t] = sent_valid && (sent_tag == t[TAG_W-1:0]);
-      ev_retire[t] = retire_valid && (retire_pick == t[TAG_W-1:0]);
+      ev_retire[t] = retire_valid_reg && (retire_tag_reg == t[TAG_W-1:0]);
       ev_ordered[t] = epoch_pop && order_wait_reg[t] && (order_epoch_reg[t] == epoch_head_reg);
       waiting[t] = (state_reg[t] == ST_LIVE) && sent_reg[t] && !closed_reg[t] &&
-          (claimed_reg[t] != beats_reg[t][CNT_W-1:0]);
+          (left_reg[t] != {CNT_W{1'b0}});
       ev_timeout[t] = tick && waiting[t] && (age_reg[t] == AGE_TIMEOUT) && !link_reset;
       ev_age[t] = tick && (waiting[t] || ((state_reg[t] == ST_ORPH) && (age_reg[t] < AGE_ORPHAN)));
       // A drop report for a tag whose MRd is still queued here belongs to an
@@ -394,31 +449,42 @@ module spk_dma_tags #(
         func_reg[t]        <= {FUNC_W{1'b0}};
         prot_valid_reg[t]  <= 1'b0;
         prot_stream_reg[t] <= {STREAM_W{1'b0}};
-        addr_reg[t]        <= 7'd0;
         beats_reg[t]       <= 9'd0;
         last_reg[t]        <= 1'b0;
       end else if (ev_alloc[t]) begin
         func_reg[t]        <= alloc_func;
         prot_valid_reg[t]  <= alloc_prot_valid;
         prot_stream_reg[t] <= alloc_prot_stream;
-        addr_reg[t]        <= alloc_addr;
         beats_reg[t]       <= alloc_beats;
         last_reg[t]        <= alloc_last;
       end
 
-      if (rst || ev_alloc[t]) begin
+      if (rst) begin
         claimed_reg[t] <= {CNT_W{1'b0}};
+        left_reg[t]    <= {CNT_W{1'b0}};
+        laddr_reg[t]   <= 7'd0;
+      end else if (ev_alloc[t]) begin
+        claimed_reg[t] <= {CNT_W{1'b0}};
+        left_reg[t]    <= alloc_beats[CNT_W-1:0];
+        laddr_reg[t]   <= alloc_addr;
       end else if (ev_claim[t]) begin
         claimed_reg[t] <= claimed_reg[t] + lk_rows;
+        left_reg[t]    <= left_reg[t] - lk_rows;
+        laddr_reg[t]   <= laddr_reg[t] + lk_step;
       end else if (ev_rollback[t]) begin
         claimed_reg[t] <= claimed_reg[t] - vd_rows;
+        left_reg[t]    <= left_reg[t] + vd_rows;
+        laddr_reg[t]   <= laddr_reg[t] - vd_step;
       end
 
+      // A claim is counted one cycle after its lookup, from the registered
+      // hit, which keeps the lookup out of this update. Its verdict comes
+      // later, and the hit register stands for it meanwhile.
       if (rst || ev_alloc[t] || ev_link[t]) begin
         pending_reg[t] <= {CNT_W{1'b0}};
-      end else if (ev_claim[t] && !ev_verdict[t]) begin
+      end else if (ev_counted[t] && !ev_verdict[t]) begin
         pending_reg[t] <= pending_reg[t] + 1'b1;
-      end else if (ev_verdict[t] && !ev_claim[t]) begin
+      end else if (ev_verdict[t] && !ev_counted[t]) begin
         pending_reg[t] <= pending_reg[t] - 1'b1;
       end
 
@@ -483,8 +549,9 @@ module spk_dma_tags #(
   generate
     for (g = 0; g < TAG_N; g = g + 1) begin : g_view
       assign tag_ready[g] = (state_reg[g] != ST_FREE) && !released_reg[g] &&
-          (failed_reg[g] || ((claimed_reg[g] == beats_reg[g][CNT_W-1:0]) &&
-                             (pending_reg[g] == {CNT_W{1'b0}}) && !order_wait_reg[g]));
+          (failed_reg[g] || ((left_reg[g] == {CNT_W{1'b0}}) &&
+                             (pending_reg[g] == {CNT_W{1'b0}}) && !ev_counted[g] &&
+                             !order_wait_reg[g]));
       assign tag_failed[g] = failed_reg[g];
       assign tag_beats[9*g+:9] = beats_reg[g];
       assign tag_func[FUNC_W*g+:FUNC_W] = func_reg[g];
