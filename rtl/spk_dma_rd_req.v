@@ -153,6 +153,23 @@ module spk_dma_rd_req #(
   wire [8:0] seg_beats = (seg_err || (cur_left_reg <= to_boundary)) ? cur_left_reg : to_boundary;
   wire seg_last = (seg_beats == cur_left_reg);
 
+  // The segment is added to the low 16 address bits, and a carry out of them
+  // takes the upper bits incremented by an OR prefix of log2 depth.
+  function automatic [47:0] increment(input [47:0] value);
+    reg [47:0] zero_below;
+    integer k;
+    begin
+      zero_below = ~value << 1;
+      for (k = 1; k < 48; k = k * 2) begin
+        zero_below = zero_below | (zero_below << k);
+      end
+      increment = value ^ ~zero_below;
+    end
+  endfunction
+
+  wire [16:0] seg_low = {1'b0, cur_addr_reg[15:0]} + ({8'd0, seg_beats} << ROW_SHIFT);
+  wire [47:0] seg_high = seg_low[16] ? increment(cur_addr_reg[63:16]) : cur_addr_reg[63:16];
+
   reg [1:0] np_count_reg;
   wire np_room = (np_count_reg != 2'd2);
   wire issue = cur_valid_reg && free_valid && (seg_err || np_room);
@@ -182,7 +199,7 @@ module spk_dma_rd_req #(
       cur_chunk_reg <= q_chunk_reg[q_rd_reg];
     end else begin
       if (issue) begin
-        cur_addr_reg <= cur_addr_reg + ({55'd0, seg_beats} << ROW_SHIFT);
+        cur_addr_reg <= {seg_high, seg_low[15:0]};
         cur_left_reg <= cur_left_reg - seg_beats;
       end
       if (link_reset) begin

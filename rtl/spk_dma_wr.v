@@ -162,6 +162,22 @@ module spk_dma_wr #(
   wire              burst_end = (cur_left_reg == 9'd1);
   wire              burst_fail = cur_fail_reg || tlp_drop;
 
+  // The carry into each address bit is found by an OR prefix of log2 depth,
+  // because a ripple through the 58 upper bits does not fit the cycle.
+  function automatic [63:0] next_beat_addr(input [63:0] addr);
+    reg [63-ROW_SHIFT:0] upper;
+    reg [63-ROW_SHIFT:0] zero_below;
+    integer k;
+    begin
+      upper = addr[63:ROW_SHIFT];
+      zero_below = ~upper << 1;
+      for (k = 1; k < 64 - ROW_SHIFT; k = k * 2) begin
+        zero_below = zero_below | (zero_below << k);
+      end
+      next_beat_addr = {upper ^ ~zero_below, addr[ROW_SHIFT-1:0]};
+    end
+  endfunction
+
   assign s_dma_wready = cur_valid_reg && o_room;
   assign q_pop = (q_count_reg != 2'd0) && (!cur_valid_reg || (w_fire && burst_end));
 
@@ -192,7 +208,7 @@ module spk_dma_wr #(
       cur_fail_reg  <= 1'b0;
       tlp_left_reg  <= 9'd0;
     end else if (w_fire) begin
-      cur_addr_reg <= cur_addr_reg + BYTES;
+      cur_addr_reg <= next_beat_addr(cur_addr_reg);
       cur_left_reg <= cur_left_reg - 1'b1;
       cur_err_reg  <= cur_err_reg || link_reset;
       cur_fail_reg <= burst_fail;
