@@ -136,7 +136,7 @@ module spk_rx_router #(
   localparam DISP_W = `SPK_DISP_W;
   localparam DEST_W = `SPK_DEST_W;
   localparam WF_W = `SPK_WF_W;
-  localparam CPLQ_DEPTH = 4;
+  localparam CPLQ_DEPTH = 8;
   localparam CPLQ_W = FUNC_W + 128;
   localparam CFGQ_DEPTH = 2;
   localparam CFGQ_W = 1 + FUNC_W + 10 + 4 + 32 + 16 + 8 + 3 + 3 + WF_W + 8;
@@ -155,6 +155,13 @@ module spk_rx_router #(
 
   function automatic [10:0] mps_dw(input [2:0] code);
     mps_dw = (code == 3'd0) ? 11'd32 : 11'd64;
+  endfunction
+
+  // value == base + 1 (modulo 2^40), tested without a carry chain: the sum
+  // value + ~base is zero exactly when every bit of value ^ ~base equals the
+  // carry that (value | ~base) sends into it
+  function automatic is_next(input [39:0] value, input [39:0] base);
+    is_next = ((value ^ ~base) == {(value[38:0] | ~base[38:0]), 1'b0});
   endfunction
 
   // ==========================================================================
@@ -209,6 +216,8 @@ module spk_rx_router #(
   wire [       SEG_N-1:0] cfg_go;
   wire [       SEG_N-1:0] write_go;
   wire [       SEG_N-1:0] lookup_go;
+  wire [       SEG_N-1:0] wf_pick;
+  wire [       SEG_N-1:0] cl_pick;
   wire [       SEG_N-1:0] pf_hit;
   wire [       SEG_N-1:0] vf_near;
   wire [     SEG_N*8-1:0] vf_index;
@@ -216,6 +225,8 @@ module spk_rx_router #(
   wire [       SEG_N-1:0] msix_vf;
   wire [       SEG_N-1:0] busy_valid;
   wire [SEG_N*FUNC_W-1:0] busy_func;
+  wire [SEG_N*FUNC_W-1:0] cand_func;
+  wire [       SEG_N-1:0] vf_fits;
   wire [    SEG_N*32-1:0] cfg_data;
 
   localparam WF_PACK_W = FUNC_W + 10 + 4 + 32 + 8;
@@ -250,6 +261,8 @@ module spk_rx_router #(
       assign cfg_go[g] = is_cfg && !bad && !pfx &&
           func_exists(target_id[7:0], cfg_vf_en, cfg_num_vfs);
       assign write_go[g] = cfg_go[g] && kind == `SPK_KIND_CFGWR;
+      assign wf_pick[g] = is_cfg && kind == `SPK_KIND_CFGWR;
+      assign cl_pick[g] = is_cpl;
 
       // Completions by requester ID, state and protection before the claim
       wire [7:0] cpl_func = requester_id[7:0];
@@ -287,19 +300,26 @@ module spk_rx_router #(
         hdr[`SPK_HDR_CPLST]
       };
 
-      // BAR offsets, finished in stage 2
-      wire [47:0] vf_offset = addr[63:16] - cfg_vf_bar0[63:16];
+      // BAR offsets, finished in stage 2. The VF offset in 64 KiB units is
+      // near when its upper 40 bits are zero, which is decided by compares
+      // instead of a 48-bit subtraction.
+      wire [7:0] vf_low = addr[23:16] - cfg_vf_bar0[23:16];
+      wire vf_borrow = addr[23:16] < cfg_vf_bar0[23:16];
+      wire vf_same = (addr[63:24] == cfg_vf_bar0[63:24]);
+      wire vf_next = is_next(addr[63:24], cfg_vf_bar0[63:24]);
       assign pf_hit[g] = (addr[63:20] == cfg_pf_bar0[63:20]);
-      assign vf_near[g] = (vf_offset[47:8] == 40'd0);
-      assign vf_index[g*8+:8] = vf_offset[7:0];
+      assign vf_near[g] = vf_borrow ? vf_next : vf_same;
+      assign vf_index[g*8+:8] = vf_low;
       assign msix_pf[g] = (addr[19:9] == 11'h780) || (addr[19:3] == 17'h1F000);
       assign msix_vf[g] = (addr[15:7] == 9'h1C0) || (addr[15:3] == 13'h1E00);
 
       // Requests counted as busy while in stage 2
       wire              is_mem = kind == `SPK_KIND_MRD || kind == `SPK_KIND_MWR;
-      wire [       8:0] vf_func = {1'b0, vf_offset[7:0]} + 9'd1;
+      wire [       8:0] vf_func = {1'b0, vf_low} + 9'd1;
       wire [FUNC_W-1:0] mem_func = pf_hit[g] ? {FUNC_W{1'b0}} : vf_func[FUNC_W-1:0];
-      wire              mem_known = pf_hit[g] || (vf_near[g] && {23'd0, vf_func} < FUNC_N);
+      assign vf_fits[g] = ({23'd0, vf_func} < FUNC_N);
+      assign cand_func[g*FUNC_W+:FUNC_W] = mem_func;
+      wire              mem_known = pf_hit[g] || (vf_near[g] && vf_fits[g]);
       assign busy_valid[g] = s1_sop[g] && ((is_mem && mem_known) || cfg_go[g] ||
                                            kind == `SPK_KIND_UNSUP_NP);
       assign busy_func[g*FUNC_W+:FUNC_W] = is_mem ? mem_func :
@@ -315,14 +335,16 @@ module spk_rx_router #(
   reg     [    SEG_N-1:0] evt_after;
   integer                 s;
 
-  // At most one segment uses each port, because of the split above
+  // At most one segment uses each port, because of the split above. The
+  // fields are picked by the request kind alone, which keeps the checks off
+  // the port paths, and are read only with their valid.
   always @* begin
     wf_sel    = {WF_PACK_W{1'b0}};
     cl_sel    = {CL_PACK_W{1'b0}};
     evt_after = {SEG_N{1'b0}};
     for (s = 0; s < SEG_N; s = s + 1) begin
-      wf_sel = wf_sel | (wf_pack[s*WF_PACK_W+:WF_PACK_W] & {WF_PACK_W{write_go[s]}});
-      cl_sel = cl_sel | (cl_pack[s*CL_PACK_W+:CL_PACK_W] & {CL_PACK_W{lookup_go[s]}});
+      wf_sel = wf_sel | (wf_pack[s*WF_PACK_W+:WF_PACK_W] & {WF_PACK_W{wf_pick[s]}});
+      cl_sel = cl_sel | (cl_pack[s*CL_PACK_W+:CL_PACK_W] & {CL_PACK_W{cl_pick[s]}});
     end
     for (s = 1; s < SEG_N; s = s + 1) begin
       evt_after[s] = evt_after[s-1] || write_go[s-1];
@@ -376,6 +398,8 @@ module spk_rx_router #(
   reg [       SEG_N-1:0] r1_pf_hit_reg;
   reg [       SEG_N-1:0] r1_vf_near_reg;
   reg [     SEG_N*8-1:0] r1_vf_index_reg;
+  reg [       SEG_N-1:0] r1_vf_fits_reg;
+  reg [SEG_N*FUNC_W-1:0] r1_cand_func_reg;
   reg [       SEG_N-1:0] r1_msix_pf_reg;
   reg [       SEG_N-1:0] r1_msix_vf_reg;
   reg [       SEG_N-1:0] r1_busy_valid_reg;
@@ -414,6 +438,8 @@ module spk_rx_router #(
       r1_pf_hit_reg    <= pf_hit;
       r1_vf_near_reg   <= vf_near;
       r1_vf_index_reg  <= vf_index;
+      r1_vf_fits_reg   <= vf_fits;
+      r1_cand_func_reg <= cand_func;
       r1_msix_pf_reg   <= msix_pf;
       r1_msix_vf_reg   <= msix_vf;
       r1_busy_func_reg <= busy_func;
@@ -458,6 +484,8 @@ module spk_rx_router #(
           .pf_hit       (r1_pf_hit_reg[g]),
           .vf_near      (r1_vf_near_reg[g]),
           .vf_index     (r1_vf_index_reg[g*8+:8]),
+          .vf_fits      (r1_vf_fits_reg[g]),
+          .cand_func    (r1_cand_func_reg[g*FUNC_W+:FUNC_W]),
           .msix_pf      (r1_msix_pf_reg[g]),
           .msix_vf      (r1_msix_vf_reg[g]),
           .data_dw      (r1_data_reg[g*SEG_W+96+:32]),
@@ -537,19 +565,37 @@ module spk_rx_router #(
     end
   end
 
+  // The queue is written a cycle after the decision, which takes its write
+  // enables off the disposition path. Its room counts these writes.
+  reg [       SEG_N-1:0] cplq_hold_reg;
+  reg [SEG_N*CPLQ_W-1:0] cplq_hold_data_reg;
+
+  always @(posedge clk) begin
+    if (flush) begin
+      cplq_hold_reg <= {SEG_N{1'b0}};
+    end else begin
+      cplq_hold_reg <= cplq_push & {SEG_N{r1_adv}};
+    end
+  end
+
+  always @(posedge clk) begin
+    cplq_hold_data_reg <= cplq_push_data;
+  end
+
   wire [           CPLQ_W-1:0] cplq_head;
   wire [       CPLQ_DEPTH-1:0] cplq_entry_valid;
   wire [CPLQ_DEPTH*CPLQ_W-1:0] cplq_entry_data;
 
   spk_rx_router_queue #(
-      .WIDTH(CPLQ_W),
-      .DEPTH(CPLQ_DEPTH),
-      .WR_N (SEG_N)
+      .WIDTH (CPLQ_W),
+      .DEPTH (CPLQ_DEPTH),
+      .WR_N  (SEG_N),
+      .HOLD_N(SEG_N)
   ) u_cplq (
       .clk        (clk),
       .rst        (flush),
-      .push_valid (cplq_push & {SEG_N{r1_adv}}),
-      .push_data  (cplq_push_data),
+      .push_valid (cplq_hold_reg),
+      .push_data  (cplq_hold_data_reg),
       .room       (cplq_room),
       .m_valid    (rtr_cpl_tx_valid),
       .m_ready    (rtr_cpl_tx_ready),
@@ -716,6 +762,11 @@ module spk_rx_router #(
     end
     if (pend_valid_reg) begin
       busy[pend_entry_reg[CPLQ_W-1-:FUNC_W]] = 1'b1;
+    end
+    for (s = 0; s < SEG_N; s = s + 1) begin
+      if (cplq_hold_reg[s]) begin
+        busy[cplq_hold_data_reg[s*CPLQ_W+CPLQ_W-1-:FUNC_W]] = 1'b1;
+      end
     end
     for (e = 0; e < CPLQ_DEPTH; e = e + 1) begin
       if (cplq_entry_valid[e]) begin

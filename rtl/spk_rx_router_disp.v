@@ -20,6 +20,8 @@ module spk_rx_router_disp #(
     input wire                  pf_hit,
     input wire                  vf_near,
     input wire [           7:0] vf_index,
+    input wire                  vf_fits,
+    input wire [    FUNC_W-1:0] cand_func,
     input wire                  msix_pf,
     input wire                  msix_vf,
     input wire [          31:0] data_dw,
@@ -81,13 +83,12 @@ module spk_rx_router_disp #(
   // --------------------------------------------------------------------------
   // Memory requests by PF BAR0, then VF BAR0
   // --------------------------------------------------------------------------
-  wire [8:0] vf_func = {1'b0, vf_index} + 9'd1;
-  wire              vf_hit = vf_near && ({8'd0, vf_index} < cfg_num_vfs) &&
-      ({23'd0, vf_func} < FUNC_N) && cfg_vf_en && cfg_vf_mse;
+  // The state lookups use the candidate function from stage 1 before the
+  // range check, to keep the check off the select path. A miss is refused
+  // anyway.
+  wire              vf_hit = vf_near && ({8'd0, vf_index} < cfg_num_vfs) && vf_fits &&
+      cfg_vf_en && cfg_vf_mse;
   wire bar_hit = pf_hit || vf_hit;
-  // The state lookups use the candidate function before the range check,
-  // to keep the check off the select path. A miss is refused anyway.
-  wire [FUNC_W-1:0] cand_func = pf_hit ? {FUNC_W{1'b0}} : vf_func[FUNC_W-1:0];
   wire [FUNC_W-1:0] mem_func = bar_hit ? cand_func : {FUNC_W{1'b0}};
   wire mem_hit = bar_hit && cfg_mem_en[cand_func];
   wire msix = pf_hit ? msix_pf : msix_vf;

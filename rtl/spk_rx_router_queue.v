@@ -4,7 +4,9 @@
 module spk_rx_router_queue #(
     parameter WIDTH = 8,
     parameter DEPTH = 4,
-    parameter WR_N  = 2
+    parameter WR_N  = 2,
+    // writes already granted that reach the queue a cycle later
+    parameter HOLD_N = 0
 ) (
     input wire clk,
     input wire rst,
@@ -70,7 +72,7 @@ module spk_rx_router_queue #(
     end
   end
 
-  assign room    = (count_reg <= DEPTH - WR_N);
+  assign room    = (count_reg <= DEPTH - WR_N - HOLD_N);
   assign m_valid = (count_reg != 0);
   assign m_data  = entry_reg[head_reg];
 
