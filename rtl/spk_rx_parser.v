@@ -111,27 +111,75 @@ module spk_rx_parser #(
   // --------------------------------------------------------------------------
   // Header decode per segment
   // --------------------------------------------------------------------------
-  wire [ SEG_N*HDR_W-1:0] seg_hdr;
-  wire [SEG_N*LEFT_W-1:0] seg_total;
-  wire [     SEG_N*4-1:0] seg_frame;
-  wire [SEG_N*LEFT_W-1:0] seg_body;
-  wire [       SEG_N-1:0] seg_bad;
+  // The sizes and the header check that the framing walk needs are decoded
+  // at the port and travel with the beat through the skid buffer, so the
+  // walk starts from flops. The record itself is decoded from the input
+  // register.
+  wire                    in_load = in_free && (skid_valid_reg || accept);
+  reg  [SEG_N*LEFT_W-1:0] skid_total_reg;
+  reg  [     SEG_N*4-1:0] skid_frame_reg;
+  reg  [SEG_N*LEFT_W-1:0] skid_body_reg;
+  reg  [       SEG_N-1:0] skid_bad_reg;
+  reg  [SEG_N*LEFT_W-1:0] in_total_reg;
+  reg  [     SEG_N*4-1:0] in_frame_reg;
+  reg  [SEG_N*LEFT_W-1:0] in_body_reg;
+  reg  [       SEG_N-1:0] in_bad_reg;
+  wire [SEG_N*LEFT_W-1:0] next_total;
+  wire [     SEG_N*4-1:0] next_frame;
+  wire [SEG_N*LEFT_W-1:0] next_body;
+  wire [       SEG_N-1:0] next_bad;
   wire [   SEG_N*128-1:0] seg_raw;
+  // the check bit of the record is replaced by the walk's verdict
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ SEG_N*HDR_W-1:0] seg_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar g;
   generate
     for (g = 0; g < SEG_N; g = g + 1) begin : g_seg
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [HDR_W-1:0] next_hdr;
+      wire [127:0] next_raw;
+      wire [LEFT_W-1:0] hdr_total;
+      wire [3:0] hdr_frame;
+      wire [LEFT_W-1:0] hdr_body;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      spk_rx_parser_hdr u_next (
+          .seg_data(s_rx_data[g*SEG_W+:224]),
+          .hdr     (next_hdr),
+          .raw     (next_raw),
+          .total_dw(next_total[g*LEFT_W+:LEFT_W]),
+          .frame_dw(next_frame[g*4+:4]),
+          .body_dw (next_body[g*LEFT_W+:LEFT_W])
+      );
+      assign next_bad[g] = next_hdr[`SPK_HDR_BAD];
+
       spk_rx_parser_hdr u_hdr (
           .seg_data(in_data_reg[g*SEG_W+:224]),
           .hdr     (seg_hdr[g*HDR_W+:HDR_W]),
           .raw     (seg_raw[g*128+:128]),
-          .total_dw(seg_total[g*LEFT_W+:LEFT_W]),
-          .frame_dw(seg_frame[g*4+:4]),
-          .body_dw (seg_body[g*LEFT_W+:LEFT_W])
+          .total_dw(hdr_total),
+          .frame_dw(hdr_frame),
+          .body_dw (hdr_body)
       );
-      assign seg_bad[g] = seg_hdr[g*HDR_W+`SPK_HDR_BAD];
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (accept && !in_free) begin
+      skid_total_reg <= next_total;
+      skid_frame_reg <= next_frame;
+      skid_body_reg  <= next_body;
+      skid_bad_reg   <= next_bad;
+    end
+    if (in_load) begin
+      in_total_reg <= skid_valid_reg ? skid_total_reg : next_total;
+      in_frame_reg <= skid_valid_reg ? skid_frame_reg : next_frame;
+      in_body_reg  <= skid_valid_reg ? skid_body_reg : next_body;
+      in_bad_reg   <= skid_valid_reg ? skid_bad_reg : next_bad;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Framing walk across the segments
@@ -195,16 +243,16 @@ module spk_rx_parser #(
     for (s = 0; s < SEG_N; s = s + 1) begin
       start = in_sop_reg[s] && !act;
       if (start) begin
-        left     = seg_total[s*LEFT_W+:LEFT_W];
-        fail     = seg_bad[s];
+        left     = in_total_reg[s*LEFT_W+:LEFT_W];
+        fail     = in_bad_reg[s];
         raw      = seg_raw[s*128+:128];
         owner    = {SEG_N{1'b0}};
         owner[s] = 1'b1;
         content  = 1'b1;
         fresh    = 1'b1;
         offset   = 5'd0;
-        frame    = seg_frame[s*4+:4];
-        body     = seg_body[s*LEFT_W+:LEFT_W];
+        frame    = in_frame_reg[s*4+:4];
+        body     = in_body_reg[s*LEFT_W+:LEFT_W];
       end else if (in_sop_reg[s]) begin
         fail = 1'b1;
       end
