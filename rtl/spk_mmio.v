@@ -467,7 +467,11 @@ module spk_mmio #(
     end
   end
 
-  localparam RQ_W = FUNC_W + 32 + 11 + 2 + 13 + 16 + 8 + 3 + 3 + 10;
+  localparam RQ_W = FUNC_W + 32 + 11 + 2 + 13 + 16 + 8 + 3 + 3 + 10 + 13;
+
+  // byte count plus the first byte offset, so a later completion's count
+  // takes one subtraction
+  wire [12:0] np_bytes_from_dw = np_bytes + {11'd0, fb};
   wire [RQ_W-1:0] rq_head;
   wire rq_pop;
 
@@ -479,6 +483,7 @@ module spk_mmio #(
       .rst(flush),
       .push(np_take),
       .push_data({
+        np_bytes_from_dw,
         np_beats[10:1],
         mq_np_tc,
         mq_np_attr,
@@ -506,6 +511,7 @@ module spk_mmio #(
   wire [2:0] r_attr = rq_head[FUNC_W+82+:3];
   wire [2:0] r_tc = rq_head[FUNC_W+85+:3];
   wire [9:0] r_beats = rq_head[FUNC_W+88+:10];
+  wire [12:0] r_bytes_from_dw = rq_head[FUNC_W+98+:13];
 
   // --------------------------------------------------------------------------
   // Reads: R beats into completions
@@ -543,8 +549,7 @@ module spk_mmio #(
   wire [4:0] c_n = asm_n_reg + {4'd0, r_dw0} + {4'd0, r_dw1};
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] c_addr = r_addr + {19'd0, c_start, 2'b00};
-  wire [12:0] c_done = (c_start == 11'd0) ? 13'd0 : {c_start, 2'b00} - {11'd0, r_fb};
-  wire [12:0] c_bc = r_bytes - c_done;
+  wire [12:0] c_bc = (c_start == 11'd0) ? r_bytes : r_bytes_from_dw - {c_start, 2'b00};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [6:0] c_laddr = (c_start == 11'd0) ? {r_addr[6:2], r_fb} : c_addr[6:0];
   wire [2:0] c_status = m_mmio_rresp[1] ? (m_mmio_rresp[0] ? `SPK_CPL_UR : `SPK_CPL_CA) :
