@@ -97,9 +97,14 @@ module spk_tx_stage #(
   reg                 b_tag_report_reg;
   reg                 b_bound_reg;
   reg  [STREAM_W-1:0] b_stream_reg;
+  reg                 b_key_set_reg;
   wire                b_done;
 
   assign take_ready = !b_valid_reg || b_done;
+
+  wire             take_fire = take_valid && take_ready;
+  wire             take_key_set = stream_tx_set[take_stream];
+  wire [KEY_W-1:0] take_key = {take_stream, take_class, take_key_set};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -110,7 +115,7 @@ module spk_tx_stage #(
   end
 
   always @(posedge clk) begin
-    if (take_ready && take_valid) begin
+    if (take_fire) begin
       b_class_reg      <= take_class;
       b_func_reg       <= take_func;
       b_hdr_reg        <= take_hdr;
@@ -119,6 +124,7 @@ module spk_tx_stage #(
       b_tag_report_reg <= take_tag_report;
       b_bound_reg      <= take_bound;
       b_stream_reg     <= take_stream;
+      b_key_set_reg    <= take_key_set;
     end
   end
 
@@ -134,7 +140,7 @@ module spk_tx_stage #(
   wire is_request = (b_class_reg != CLASS_CPL);
   wire is_mrd = (b_class_reg == CLASS_NP) && b_tag_report_reg;
 
-  wire key_set = stream_tx_set[b_stream_reg];
+  wire key_set = b_key_set_reg;
   wire [KEY_W-1:0] key = {b_stream_reg, b_class_reg, key_set};
   wire key_ok = tx_key_valid[key];
   wire stream_ok = stream_active[b_stream_reg] && !stream_failed[b_stream_reg];
@@ -142,26 +148,75 @@ module spk_tx_stage #(
   // --------------------------------------------------------------------------
   // Counter table
   // --------------------------------------------------------------------------
-  reg c_valid_reg;
-  reg [KEY_W-1:0] c_key_reg;
-  reg [CTR_W-1:0] c_ctr_reg;
-  reg [CTR_W-1:0] ctr_table_reg[0:KEY_N-1];
-  reg [KEY_N-1:0] exhausted_reg;
+  // The table is read when the arbiter hands over a TLP, one cycle before its
+  // counter is assigned, so the key set is taken at that point too. Writes
+  // from then on are forwarded past the read data. The increment of the last
+  // counter assigned and a counter start from a key load share the write
+  // port. A start waits while an increment writes, and no counter is assigned
+  // while a start waits, so it is written within three cycles.
+  reg              c_valid_reg;
+  reg  [KEY_W-1:0] c_key_reg;
+  reg  [CTR_W-1:0] c_ctr_reg;
+  reg  [KEY_N-1:0] exhausted_reg;
   wire [CTR_W-1:0] c_ctr_inc = c_ctr_reg + 1'b1;
-  wire c_last = &c_ctr_reg;
+  wire             c_last = &c_ctr_reg;
 
+  reg              start_wait_reg;
+  reg  [KEY_W-1:0] start_key_reg;
+  reg  [CTR_W-1:0] start_value_reg;
+
+  wire             start_valid = start_wait_reg || tx_ctr_set_valid;
+  wire [KEY_W-1:0] start_key = start_wait_reg ? start_key_reg : tx_ctr_set_key;
+  wire [CTR_W-1:0] start_value = start_wait_reg ? start_value_reg : tx_ctr_set_value;
+
+  wire             table_wr_en = c_valid_reg || start_valid;
+  wire [KEY_W-1:0] table_wr_key = c_valid_reg ? c_key_reg : start_key;
+  wire [CTR_W-1:0] table_wr_data = c_valid_reg ? c_ctr_inc : start_value;
+  wire [CTR_W-1:0] table_rd_data;
+
+  spk_ram_1r1w #(
+      .WIDTH(CTR_W),
+      .DEPTH(KEY_N)
+  ) u_ctr_table (
+      .clk    (clk),
+      .wr_en  (table_wr_en),
+      .wr_addr(table_wr_key),
+      .wr_data(table_wr_data),
+      .rd_en  (take_fire),
+      .rd_addr(take_key),
+      .rd_data(table_rd_data)
+  );
+
+  // Writes to the key of the stage TLP made at or after its read
+  reg             forward_valid_reg;
+  reg [CTR_W-1:0] forward_ctr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      forward_valid_reg <= 1'b0;
+    end else if (take_fire) begin
+      forward_valid_reg <= table_wr_en && (table_wr_key == take_key);
+    end else if (table_wr_en && (table_wr_key == key)) begin
+      forward_valid_reg <= 1'b1;
+    end
+    if (take_fire || (table_wr_en && (table_wr_key == key))) begin
+      forward_ctr_reg <= table_wr_data;
+    end
+  end
+
+  // A waiting start is also forwarded, ahead of every other value.
   reg [CTR_W-1:0] ctr;
   reg ctr_exhausted;
 
   always @* begin
-    ctr           = ctr_table_reg[key];
+    ctr           = forward_valid_reg ? forward_ctr_reg : table_rd_data;
     ctr_exhausted = exhausted_reg[key];
     if (c_valid_reg && (c_key_reg == key)) begin
       ctr           = c_ctr_inc;
       ctr_exhausted = c_last;
     end
-    if (tx_ctr_set_valid && (tx_ctr_set_key == key)) begin
-      ctr           = tx_ctr_set_value;
+    if (start_valid && (start_key == key)) begin
+      ctr           = start_value;
       ctr_exhausted = 1'b0;
     end
   end
@@ -207,7 +262,7 @@ module spk_tx_stage #(
   wire       drop_ok = !is_mrd || rep_room;
 
   assign b_done = b_valid_reg && cmd_ok && (sends ? desc_ready : drop_ok) &&
-                  ((action != ACT_STREAM) || gcm_msg_ready);
+                  ((action != ACT_STREAM) || (gcm_msg_ready && !start_wait_reg));
 
   // --------------------------------------------------------------------------
   // Message descriptor
@@ -218,7 +273,8 @@ module spk_tx_stage #(
   wire [31:0] ctr_dw1 = {ctr_wide[39:32], ctr_wide[47:40], ctr_wide[55:48], ctr_wide[63:56]};
   wire [31:0] ctr_dw2 = {ctr_wide[7:0], ctr_wide[15:8], ctr_wide[23:16], ctr_wide[31:24]};
 
-  assign gcm_msg_valid        = b_valid_reg && (action == ACT_STREAM) && cmd_ok && desc_ready;
+  assign gcm_msg_valid        = b_valid_reg && (action == ACT_STREAM) && cmd_ok && desc_ready &&
+                                !start_wait_reg;
   assign gcm_msg_key          = key;
   assign gcm_msg_iv           = {ctr_dw2, ctr_dw1, prefix_dw0};
   assign gcm_msg_aad_bytes    = b_h4_reg ? 6'd20 : 6'd16;
@@ -229,19 +285,20 @@ module spk_tx_stage #(
 
   wire commit = gcm_msg_valid && gcm_msg_ready;
 
-  integer k;
   always @(posedge clk) begin
     if (rst) begin
-      c_valid_reg   <= 1'b0;
-      exhausted_reg <= {KEY_N{1'b0}};
+      c_valid_reg    <= 1'b0;
+      exhausted_reg  <= {KEY_N{1'b0}};
+      start_wait_reg <= 1'b0;
     end else begin
       c_valid_reg <= commit;
-      if (c_valid_reg && !(tx_ctr_set_valid && (tx_ctr_set_key == c_key_reg))) begin
+      if (c_valid_reg && !(start_valid && (start_key == c_key_reg))) begin
         exhausted_reg[c_key_reg] <= c_last;
       end
       if (tx_ctr_set_valid) begin
         exhausted_reg[tx_ctr_set_key] <= 1'b0;
       end
+      start_wait_reg <= start_valid && c_valid_reg;
     end
   end
 
@@ -250,12 +307,9 @@ module spk_tx_stage #(
       c_key_reg <= key;
       c_ctr_reg <= ctr;
     end
-    for (k = 0; k < KEY_N; k = k + 1) begin
-      if (tx_ctr_set_valid && (tx_ctr_set_key == k[KEY_W-1:0])) begin
-        ctr_table_reg[k] <= tx_ctr_set_value;
-      end else if (c_valid_reg && (c_key_reg == k[KEY_W-1:0])) begin
-        ctr_table_reg[k] <= c_ctr_inc;
-      end
+    if (tx_ctr_set_valid) begin
+      start_key_reg   <= tx_ctr_set_key;
+      start_value_reg <= tx_ctr_set_value;
     end
   end
 

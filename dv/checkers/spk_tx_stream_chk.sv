@@ -56,6 +56,7 @@ module spk_tx_stream_chk #(
     input wire [          FUNC_N-1:0] if_fence,
     input wire                        tx_ctr_set_valid,
     input wire [           KEY_W-1:0] tx_ctr_set_key,
+    input wire                        ctr_start_wait,
     // internal queues
     input wire                        p_push,
     input wire                        np_push,
@@ -240,6 +241,10 @@ module spk_tx_stream_chk #(
   a_counter_once :
   assert property (@(posedge clk) disable iff (rst) !reuse);
 
+  // The counter table holds one waiting counter start.
+  a_counter_start_single :
+  assert property (@(posedge clk) disable iff (rst) tx_ctr_set_valid |-> !ctr_start_wait);
+
   a_bound_encrypted :
   assert property (@(posedge clk) disable iff (rst) !clear_bound);
 
@@ -329,6 +334,7 @@ bind spk_tx_stream spk_tx_stream_chk #(
     .if_fence              (if_fence),
     .tx_ctr_set_valid      (tx_ctr_set_valid),
     .tx_ctr_set_key        (tx_ctr_set_key),
+    .ctr_start_wait        (u_stage.start_wait_reg),
     .p_push                (p_push),
     .np_push               (np_push),
     .cpl_push              (cpl_push),
