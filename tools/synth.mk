@@ -13,6 +13,10 @@ FLOW_HOME       ?= /opt/orfs/flow
 # macros. Raise it only to look at the timing of a unit that is refused.
 SYN_MEMORY_BITS ?= 4096
 
+# Path ends with less slack than this are listed in ends.rpt, so the paths
+# short of the margin wanted for placement can be found.
+SYN_MARGIN ?= 100
+
 # ----------------------------------------------------------------------------
 # Units
 # ----------------------------------------------------------------------------
@@ -69,7 +73,7 @@ syn_script = \
   "synthesize" \
   "report_results > $(3)/results.rpt" \
   "report_checks -path_count 5 > $(3)/paths.rpt" \
-  "report_checks -path_count 20000 -slack_max 0 -format end > $(3)/ends.rpt" \
+  "report_checks -path_count 20000 -slack_max $(SYN_MARGIN) -format end > $(3)/ends.rpt" \
   "report_estimate -path_count 4 > $(3)/estimate.rpt" \
   "report_memories > $(3)/memories.rpt" \
   "report_cell_usage > $(3)/cells.rpt" \
