@@ -2,7 +2,7 @@
 # ============================================================================
 # timing_report.py : one line of synthesis results per unit
 # ============================================================================
-"""Usage: timing_report.py BUILD_DIR UNIT... [--detail]
+"""Usage: timing_report.py BUILD_DIR UNIT... [--detail [--margin PS]]
 
 Exits with 1 when a run failed, a report is missing or a line can't be read.
 """
@@ -103,19 +103,19 @@ def group_name(pin):
     return re.sub(r"(\[\])+$", "", register_name(re.sub(r"(\[\])+$", "", name)))
 
 
-def read_ends(folder):
-    """Failing endpoints grouped by register name without bit indexes."""
+def read_ends(folder, margin):
+    """Endpoints below the margin grouped by register name without bit indexes."""
     groups = {}
     for line in read_text(folder, "ends.rpt").splitlines():
         match = re.match(r"Endpoint (\S+), slack (-?[\d.]+)(?:, from (\S+))?", line)
         if not match:
             continue
         slack = float(match.group(2))
-        if slack >= 0:
+        if slack >= margin:
             continue
         name = group_name(match.group(1))
         start = group_name(match.group(3) or "?")
-        worst, count, starts = groups.get(name, (0.0, 0, set()))
+        worst, count, starts = groups.get(name, (slack, 0, set()))
         starts.add(start)
         groups[name] = (min(worst, slack), count + 1, starts)
     return groups
@@ -131,7 +131,9 @@ def main():
     parser.add_argument("build")
     parser.add_argument("units", nargs="+")
     parser.add_argument("--detail", action="store_true",
-                        help="list the failing endpoints of each unit")
+                        help="list the endpoints below the margin of each unit")
+    parser.add_argument("--margin", type=float, default=0.0,
+                        help="slack in ps below which --detail lists an endpoint")
     args = parser.parse_args()
 
     head = (f"{'unit':<14} {'wns_ps':>8} {'est_ps':>7} {'tns_ps':>10} {'cells':>8} "
@@ -152,8 +154,8 @@ def main():
             start, end = read_worst_path(folder)
             estimate, relaxed = read_estimate(folder)
             macros = read_macros(folder)
-            if args.detail and results["wns"] < 0:
-                details.append((unit, read_ends(folder)))
+            if args.detail and results["wns"] < args.margin:
+                details.append((unit, read_ends(folder, args.margin)))
         except ReportError as error:
             failed += 1
             print(f"{unit:<14} UNREADABLE: {error}")
@@ -164,7 +166,7 @@ def main():
               f"{results['area']:>10.0f} {run_time:>6d}  {start} -> {end}{mark}")
 
     for unit, groups in details:
-        print(f"\n{unit}: failing endpoints by register")
+        print(f"\n{unit}: endpoints below {args.margin:.0f} ps by register")
         for name, (worst, count, starts) in sorted(groups.items(), key=lambda g: g[1][0]):
             print(f"  {worst:>8.0f} ps  {count:>3d} bits  {name}  from {', '.join(sorted(starts))}")
 
