@@ -14,11 +14,10 @@ module spk_gcm_issue #(
     // accepted TLPs and keystream blocks whose text has been taken
     input  wire [       CNT_W-1:0] s_accept_count,
     input  wire [       BLK_W-1:0] s_ks_accepted,
-    // the two oldest TLPs still issuing
-    input  wire [            95:0] s_iv0,
-    input  wire [            95:0] s_iv1,
-    input  wire [        NB_W-1:0] s_nbt0,
-    input  wire [        NB_W-1:0] s_nbt1,
+    // TLP accepted this cycle
+    input  wire                    s_accept_valid,
+    input  wire [            95:0] s_accept_iv,
+    input  wire [        NB_W-1:0] s_accept_nbt,
     output wire [       CNT_W-1:0] m_gen_msg,
     // keystream blocks issued before this cycle
     output wire [       BLK_W-1:0] m_ks_issued,
@@ -33,6 +32,21 @@ module spk_gcm_issue #(
 
   reg  [ CNT_W-1:0] gen_msg_reg;
   wire [ CNT_W-1:0] not_issued = s_accept_count - gen_msg_reg;
+
+  // --------------------------------------------------------------------------
+  // The two oldest TLPs still issuing
+  // --------------------------------------------------------------------------
+  // At most two accepted TLPs wait to issue, so their IV and block count are
+  // taken here as they are accepted and move down when the older one is done.
+  // The issue logic then starts from flops instead of the slot table.
+  reg  [      95:0] iv0_reg;
+  reg  [      95:0] iv1_reg;
+  reg  [  NB_W-1:0] nbt0_reg;
+  reg  [  NB_W-1:0] nbt1_reg;
+  wire [      95:0] s_iv0 = iv0_reg;
+  wire [      95:0] s_iv1 = iv1_reg;
+  wire [  NB_W-1:0] s_nbt0 = nbt0_reg;
+  wire [  NB_W-1:0] s_nbt1 = nbt1_reg;
 
   reg               gen_j0_reg;
   reg  [  NB_W-1:0] gen_index_reg;
@@ -73,12 +87,19 @@ module spk_gcm_issue #(
   end
 
   // lanes in order: older TLP first, each J0 before its text blocks
+  // The counter and ring index of each lane are formed from registers for
+  // both TLPs, and the lane split, which is known late, only selects.
   reg     [     31:0] issue_counter;
   reg     [     95:0] issue_iv;
-  reg     [ NB_W-1:0] issue_text_index;
-  reg     [BLK_W-1:0] issue_ring_index;
+  reg     [     31:0] counter_old;
+  reg     [     31:0] counter_new;
+  reg     [      3:0] ring_old;
+  reg     [      3:0] ring_new;
   reg     [ NB_W-1:0] issue_lane;
   wire    [ NB_W-1:0] gen_first1 = {{(NB_W - 4) {1'b0}}, gen_lanes0};
+  wire    [     31:0] counter_base = {{(32 - NB_W) {1'b0}}, gen_index_reg} + 32'd2 -
+      {31'd0, gen_j0_due};
+  wire    [      3:0] ring_base = ks_issued_reg[3:0] - {3'd0, gen_j0_due};
 
   integer             lane;
   always @(*) begin
@@ -88,10 +109,12 @@ module spk_gcm_issue #(
     m_issue_slot = {LANES * SLOT_W{1'b0}};
     m_issue_ring = {LANES * 4{1'b0}};
     m_issue_block = {LANES * 128{1'b0}};
-    issue_text_index = gen_index_reg;
-    issue_ring_index = ks_issued_reg;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       issue_lane = lane[NB_W-1:0];
+      counter_old = counter_base + lane;
+      counter_new = lane + 1 - {{(32 - NB_W) {1'b0}}, gen_first1};
+      ring_old = ring_base + lane[3:0];
+      ring_new = ring_base + lane[3:0] - 4'd1;
       issue_counter = 32'd1;
       issue_iv = s_iv0;
       if (issue_lane < gen_first1) begin
@@ -101,10 +124,8 @@ module spk_gcm_issue #(
         if (gen_j0_due && lane == 0) begin
           m_issue_j0[lane] = 1'b1;
         end else begin
-          issue_counter = {{(32 - NB_W) {1'b0}}, issue_text_index} + 32'd2;
-          m_issue_ring[4*lane+:4] = issue_ring_index[3:0];
-          issue_text_index = issue_text_index + 1'b1;
-          issue_ring_index = issue_ring_index + 1'b1;
+          issue_counter = counter_old;
+          m_issue_ring[4*lane+:4] = ring_old;
         end
       end else if (gen_start1 && issue_lane == gen_first1) begin
         m_issue_valid[lane] = 1'b1;
@@ -112,16 +133,13 @@ module spk_gcm_issue #(
         m_issue_parity[lane] = gen_next[0];
         m_issue_slot[SLOT_W*lane+:SLOT_W] = gen_slot1;
         issue_iv = s_iv1;
-        issue_text_index = 0;
       end else if (gen_start1 && issue_lane <= gen_first1 + gen_text1) begin
         m_issue_valid[lane] = 1'b1;
         m_issue_parity[lane] = gen_next[0];
         m_issue_slot[SLOT_W*lane+:SLOT_W] = gen_slot1;
         issue_iv = s_iv1;
-        issue_counter = {{(32 - NB_W) {1'b0}}, issue_text_index} + 32'd2;
-        m_issue_ring[4*lane+:4] = issue_ring_index[3:0];
-        issue_text_index = issue_text_index + 1'b1;
-        issue_ring_index = issue_ring_index + 1'b1;
+        issue_counter = counter_new;
+        m_issue_ring[4*lane+:4] = ring_new;
       end
       m_issue_block[128*lane+:128] = {
         issue_counter[7:0],
@@ -134,6 +152,35 @@ module spk_gcm_issue #(
   end
 
   wire [BLK_W-1:0] ks_issued_next = ks_issued_reg + {{(BLK_W - NB_W) {1'b0}}, gen_text0 + gen_text1};
+
+  // A TLP accepted now is the older one after this cycle when nothing waits
+  // or the older one is done, else the younger one.
+  wire accept_older = s_accept_valid && ((not_issued == 0) || gen_done0);
+  wire accept_younger = s_accept_valid && (not_issued != 0) && !gen_done0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      nbt0_reg <= {NB_W{1'b0}};
+      nbt1_reg <= {NB_W{1'b0}};
+    end else begin
+      if (accept_older) begin
+        nbt0_reg <= s_accept_nbt;
+      end else if (gen_done0) begin
+        nbt0_reg <= nbt1_reg;
+      end
+      if (accept_younger) begin
+        nbt1_reg <= s_accept_nbt;
+      end
+    end
+    if (accept_older) begin
+      iv0_reg <= s_accept_iv;
+    end else if (gen_done0) begin
+      iv0_reg <= iv1_reg;
+    end
+    if (accept_younger) begin
+      iv1_reg <= s_accept_iv;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin

@@ -29,7 +29,7 @@ module spk_gcm_sched #(
     output wire                    m_take_b,
     output wire [        NB_W-1:0] m_count_a,
     output wire [        NB_W-1:0] m_count_b,
-    output wire [       BLK_W-1:0] m_hash_ptr_next,
+    output wire [       BLK_W-1:0] m_hash_ptr,
     // the plan SCHED_N cycles later, and the context fields one and two before
     output wire [             3:0] m_f1_ptr,
     output wire [       LANES-1:0] m_f1_lane_valid,
@@ -132,7 +132,7 @@ module spk_gcm_sched #(
   assign m_take_b        = take_b;
   assign m_count_a       = count_a;
   assign m_count_b       = count_b;
-  assign m_hash_ptr_next = hash_ptr_next;
+  assign m_hash_ptr      = hash_ptr_reg;
 
   // word layout {order, pointer, lane valid, lane context, lane exponent, contexts}
   wire [WORD_W-1:0] f1_word = sched_line_reg[SCHED_N];

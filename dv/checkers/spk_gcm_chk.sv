@@ -64,7 +64,30 @@ module spk_gcm_chk #(
     input logic [                 5:0] old_aad,
     input logic [                12:0] new_after,
     input logic [                 5:0] new_aad,
-    input logic [$clog2(DATA_W/8)-1:0] s_beat_sop_byte
+    input logic [$clog2(DATA_W/8)-1:0] s_beat_sop_byte,
+    // slot indices kept beside the start count
+    input logic [          SLOT_W-1:0] old_slot,
+    input logic [          SLOT_W-1:0] new_slot,
+    input logic [          SLOT_W-1:0] after_slot,
+    // block counts of the two oldest TLPs still issuing
+    input logic [           CNT_W-1:0] gen_msg,
+    input logic [                 8:0] issue_nbt0,
+    input logic [                 8:0] issue_nbt1,
+    input logic [                 8:0] table_nbt0,
+    input logic [                 8:0] table_nbt1,
+    // GHASH blocks the schedule takes this cycle
+    input logic [                 8:0] hash_take,
+    // slot records of the input stage against the slot table
+    input logic [    3*(BLK_W+14)-1:0] record_fields,
+    input logic [    3*(BLK_W+14)-1:0] table_fields,
+    // a start worked out by its span against the plain arithmetic
+    input logic                        start_fits,
+    input logic                        start_ends,
+    input logic [                 8:0] start_blocks,
+    input logic [                 8:0] start_blocks_plain,
+    // lookahead of the TLP in progress against the plain arithmetic
+    input logic [                28:0] look_fields,
+    input logic [                28:0] look_fields_plain
 );
 
   localparam SLOT_N = 1 << SLOT_W;
@@ -287,6 +310,47 @@ module spk_gcm_chk #(
   a_tag_queue :
   assert property (3'(tag_tail - tag_head) <= 3'd4);
 
+  // --------------------------------------------------------------------------
+  // Copies of slot fields
+  // --------------------------------------------------------------------------
+  a_old_slot :
+  assert property (old_slot == SLOT_W'(sop_count - 1'b1));
+
+  a_new_slot :
+  assert property (new_slot == SLOT_W'(sop_count));
+
+  a_after_slot :
+  assert property (after_slot == SLOT_W'(sop_count + 1'b1));
+
+  a_issue_nbt0 :
+  assert property (CNT_W'(accept_count - gen_msg) >= 1 |-> issue_nbt0 == table_nbt0);
+
+  // each record holds its slot's key-stream base and length once accepted
+  a_old_record :
+  assert property (old_valid |->
+      record_fields[0+:BLK_W+14] == table_fields[0+:BLK_W+14]);
+
+  a_new_record :
+  assert property (CNT_W'(accept_count - sop_count) >= 1 |->
+      record_fields[BLK_W+14+:BLK_W+14] == table_fields[BLK_W+14+:BLK_W+14]);
+
+  a_after_record :
+  assert property (CNT_W'(accept_count - sop_count) >= 2 |->
+      record_fields[2*(BLK_W+14)+:BLK_W+14] == table_fields[2*(BLK_W+14)+:BLK_W+14]);
+
+  a_start_fits :
+  assert property (s_beat_valid && s_beat_sop && accept_count != sop_count |->
+      start_fits == start_ends && start_blocks == start_blocks_plain);
+
+  a_lookahead :
+  assert property (old_valid |-> look_fields == look_fields_plain);
+
+  a_hash_take :
+  assert property (hash_take <= LANES);
+
+  a_issue_nbt1 :
+  assert property (CNT_W'(accept_count - gen_msg) >= 2 |-> issue_nbt1 == table_nbt1);
+
   // the GHASH ring never takes a write into a block being read out
   generate
     for (stage = 0; stage < 16; stage = stage + 1) begin : g_ring
@@ -339,7 +403,7 @@ bind spk_gcm spk_gcm_chk #(
     .late_tail         (late_tail_reg),
     .ks_issued         (u_issue.ks_issued_reg),
     .ks_accepted       (ks_accepted_reg),
-    .hash_backlog      (hash_backlog),
+    .hash_backlog      (hash_done_next - u_sched.hash_ptr_next),
     .tag_head          (tag_head_reg),
     .tag_tail          (tag_tail_reg),
     .key_load          (key_load_reg),
@@ -351,9 +415,39 @@ bind spk_gcm spk_gcm_chk #(
     .hash_write        (u_align.ring_we),
     .old_valid         (cur_valid_reg),
     .old_seen          (cur_seen_reg),
-    .old_after         (old_after),
+    .old_after         (seen_after(cur_seen_reg, BYTES[13:0], old_total)),
     .old_aad           (slot_aad_reg[old_slot]),
     .new_after         (new_after),
     .new_aad           (slot_aad_reg[new_slot]),
-    .s_beat_sop_byte   (s_beat_sop_byte)
+    .s_beat_sop_byte   (s_beat_sop_byte),
+    .old_slot          (old_slot_reg),
+    .new_slot          (new_slot_reg),
+    .after_slot        (after_slot_reg),
+    .gen_msg           (gen_msg),
+    .issue_nbt0        (u_issue.nbt0_reg),
+    .issue_nbt1        (u_issue.nbt1_reg),
+    .table_nbt0        (slot_nbt_reg[gen_msg[SLOT_W-1:0]]),
+    .table_nbt1        (slot_nbt_reg[SLOT_W'(gen_msg + 1'b1)]),
+    .hash_take         (hash_take),
+    .record_fields     ({after_ks_base, after_rec_reg[R_TOTAL+:14],
+                         new_ks_base, new_total, old_ks_base, old_total}),
+    .table_fields      ({slot_ks_base_reg[after_slot_reg],
+                         {8'd0, slot_aad_reg[after_slot_reg]} + {1'b0, slot_text_reg[after_slot_reg]},
+                         slot_ks_base_reg[new_slot_reg],
+                         {8'd0, slot_aad_reg[new_slot_reg]} + {1'b0, slot_text_reg[new_slot_reg]},
+                         slot_ks_base_reg[old_slot_reg],
+                         {8'd0, slot_aad_reg[old_slot_reg]} + {1'b0, slot_text_reg[old_slot_reg]}}),
+    .start_fits        (new_fits),
+    .start_ends        (new_ends),
+    .start_blocks      (new_fits ? new_nb : {5'd0, small_blocks}),
+    .start_blocks_plain(new_blocks),
+    .look_fields       ({old_ends_reg, old_blocks_reg, old_text_blocks_reg, need_old_reg}),
+    .look_fields_plain ({
+      {1'b0, seen_after(cur_seen_reg, BYTES[13:0], old_total)} == old_total,
+      blocks_done(seen_after(cur_seen_reg, BYTES[13:0], old_total), old_aad, old_total, old_nba,
+                  old_nb),
+      text_blocks_done(seen_after(cur_seen_reg, BYTES[13:0], old_total), old_aad, old_total,
+                       old_nbt),
+      blocks_needed(cur_seen_reg + BYTES[12:0], old_aad, old_nbt)
+    })
 );

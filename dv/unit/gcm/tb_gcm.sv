@@ -475,9 +475,9 @@ module tb_gcm;
       $display("%0d: msg %b/%b beat %b/%b sop %b@%0d out %b sop %b tag %b grant %b", cycle,
                s_msg_valid, s_msg_ready, s_beat_valid, s_beat_ready, s_beat_sop, s_beat_sop_byte,
                m_beat_valid, m_beat_sop, m_tag_valid, ks_gap_grant);
-      $display("   ro %b rn %b backlog %0d acc %0d margin %0d curv %b issued %0d gen %0d",
-               u_dut.ready_old_reg, u_dut.ready_new_reg, u_dut.hash_backlog, u_dut.next_accepted,
-               $signed(u_dut.next_margin), u_dut.cur_valid_next, u_dut.u_issue.ks_issued_reg,
+      $display("   ro %b rn %b lead %0d waiting %0d avail %0d curv %b issued %0d gen %0d",
+               u_dut.ready_old_reg, u_dut.ready_new_reg, u_dut.lead_stay, u_dut.waiting_stay,
+               $signed(u_dut.avail_new), u_dut.cur_valid_next, u_dut.u_issue.ks_issued_reg,
                u_dut.gen_msg);
     end
   end
