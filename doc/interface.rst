@@ -355,9 +355,13 @@ The conditions that raise ``scrub_req`` are given in section 6.3.
 2.9 MSI-X request
 -----------------
 
-The MSI-X unit is not built yet. Until it is, ``s_msix_ready`` is held low
-and no interrupt request is taken. A request offered on this port waits
-indefinitely, so the accelerator must not depend on it.
+The accelerator raises an interrupt of function ``s_msix_func`` on vector
+``s_msix_vector`` with a valid and ready handshake. While ``s_msix_valid`` is
+high and ``s_msix_ready`` is low, the request is held unchanged. A request
+that is taken is never lost. ``s_msix_ready`` is high in every cycle in which
+the transmit posted queue has room for the message, and low during ``rst``
+and ``link_reset``, so a burst is taken at one request per cycle when the
+queue is not full. The outcome of a request is given in section 13.2.
 
 2.10 APB and interrupt
 ----------------------
@@ -553,8 +557,8 @@ PCI_INTERRUPT_LINE (0x3C)         RW, no effect              0
 PCI_INTERRUPT_PIN (0x3D)          0 (no INTx)                0
 ================================  =========================  =========================
 
-The error bits of PCI_STATUS and PCI_EXP_DEVSTA are set by the error logging
-unit, which is not built yet, so they read zero until it is. The VF BAR is in
+The error bits of PCI_STATUS and PCI_EXP_DEVSTA are set as section 13.4
+gives. The VF BAR is in
 the PF's SR-IOV capability, and VF n responds at VF BAR0 + (n-1) x 64 KiB.
 
 4.3 Capabilities
@@ -626,9 +630,9 @@ PCI_MSIX_PBA        0x000F8000 (BIR 0)          0x0000F000 (BIR 0)
 MSI-X region        BAR0 0xF0000 to 0xFFFFF     BAR0 0xE000 to 0xFFFF
 ==================  ==========================  ==========================
 
-The MSI-X region of BAR0 never reaches the MMIO master. The MSI-X unit that
-will serve it is not built yet, so until then a read of the region gets UR
-and a write is dropped and logged, and no interrupt message is ever sent.
+Memory requests to the table and PBA ranges of section 13.1 are served by
+the MSI-X unit and never reach the MMIO master. The rest of the MSI-X region
+is ordinary BAR0 space.
 
 4.6 Security capability
 -----------------------
@@ -679,14 +683,24 @@ The VF BAR aperture stays 64 KiB whatever the System Page Size. Clearing VF
 Enable, by a write or by a PF function-level reset, resets every VF as a
 function-level reset does (section 11.3).
 
-4.8 Capabilities not built
---------------------------
+4.8 AER and DOE capabilities
+----------------------------
 
-The AER capability and the PF's DOE capability (two 4 KiB mailboxes) are not
-built yet. Until they are, the host sees neither of them in the extended
-chain, no error is logged in AER form, and no error message is sent. When
-they are built, AER is inserted at 0x100 in every function and DOE after the
-SR-IOV capability of the PF, and this section will give their offsets.
+Every function has the AER capability at 0x100. The PF's extended chain is
+AER at 0x100, SR-IOV at 0x140 and DOE at 0x180, and a VF's chain is AER
+alone. The extended capabilities and their next pointers are listed below.
+
+==========  ==================================  ==========  ==========  =====
+Offset      Capability                          PF next     VF next     Size
+==========  ==================================  ==========  ==========  =====
+0x100       AER (PCI_EXT_CAP_ID_ERR), v2        0x140       0x000       0x40
+0x140       SR-IOV (PCI_EXT_CAP_ID_SRIOV), v1   0x180       absent      0x40
+0x180       DOE (PCI_EXT_CAP_ID_DOE), v1        0x000       absent      0x18
+==========  ==================================  ==========  ==========  =====
+
+The registers of AER are given in section 13.3 and those of DOE in section
+13.5. The SR-IOV registers of section 4.7 keep their offsets relative to the
+capability.
 
 5 Register map
 ==============
@@ -715,7 +729,7 @@ Offset             Name               Access  Content
 0x0204             SNAP_DATA          RO      Selected snapshot word
 0x0400 + 4*s       STREAM_STATUS[s]   RO      Stream s, s below STREAM_N
 0x0800 + 4*f       IF_STATUS[f]       RO      Function f, f below FUNC_N
-0x1000 to 0x1FFF   DOE                none    Reserved for the DOE mailbox, not built
+0x1000 to 0x1FFF   DOE                        DOE mailbox registers, section 13.6
 0x2000             DISCARD_COUNT      RO      Discard TLPs received
 =================  =================  ======  ===========================================
 
@@ -760,7 +774,7 @@ IRQ_ENABLE has the same bits as IRQ_STATUS.
 +                      +-----------+----------------------------------------------------------+
 |                      | [7]       | ``link_reset`` asserted                                  |
 +                      +-----------+----------------------------------------------------------+
-|                      | [8]       | DOE event (not built, reads 0)                           |
+|                      | [8]       | DOE event, section 13.6                                  |
 +----------------------+-----------+----------------------------------------------------------+
 | CMD                  | [3:0]     | Opcode                                                   |
 +                      +-----------+----------------------------------------------------------+
@@ -1216,8 +1230,8 @@ It hits the PF when it falls in the PF's BAR0 and Memory Space Enable is set.
 It hits VF n when VF Enable and VF MSE are set and the index (address - VF
 BAR0) >> 16 is below NumVFs, with n = index + 1. A request that hits no
 function gets UR when non-posted, and is dropped and logged when posted. A
-request in the MSI-X region of section 4.5 is treated the same way until the
-MSI-X unit exists.
+request to the MSI-X table or PBA of a function is decided like any other
+and, when delivered, goes to the MSI-X unit (section 13.1).
 
 A request that hits function f is delivered or rejected by the state of f
 and the protection of the request (clear, or the stream named in its prefix),
@@ -1324,10 +1338,9 @@ Clear TLPs take the same buffers and keep their order with stream TLPs.
 8.5 Error logging
 -----------------
 
-The error logging unit is not built yet. When it is, each error sets the AER
-bit listed below in the function that the TLP targets or the PF when no
-function is known. Until then errors are not logged, and the bits of
-PCI_STATUS and PCI_EXP_DEVSTA stay zero.
+Each error sets the AER bit listed below in the function that the TLP
+targets, or in the PF when no function is known. Logging, the status bits and
+the messages are given in section 13.4.
 
 ====================================================  ==========================
 Error                                                 AER status bit
@@ -1589,7 +1602,7 @@ Completion buffer, large                      64 KiB, 128 slots of 512 bytes
 Completion buffer, small                      16 KiB, 32 slots of 512 bytes
 MSI-X vectors                                 PF 32, VF 8
 BAR0                                          PF 1 MiB, VF 64 KiB
-DOE mailboxes (not built)                     4 KiB write, 4 KiB read
+DOE mailboxes                                 4 KiB write, 4 KiB read
 ============================================  ==================================
 
 The receive release ends at the first AW, AR, or R beat of completion data.
@@ -1626,3 +1639,257 @@ receive beats are idle in steady state. No buffer hides this, because 20,000
 such writes carry 5.1 MB. The test measures the target and the miss is
 listed as a known issue. Full-rate receive traffic that the design supports
 is completion data, which is measured as well.
+
+13 MSI-X, error reporting and DOE
+=================================
+
+13.1 MSI-X table and PBA
+------------------------
+
+Each function has its MSI-X table and pending bit array (PBA) in BAR0 at the
+offsets of section 4.5. The PF has 32 vectors and a VF has 8. The ranges that
+the MSI-X unit serves are listed below. Other offsets of the MSI-X region
+go to the MMIO master.
+
+=========  ===========================  ===========================
+Structure  PF                           VF
+=========  ===========================  ===========================
+Table      0xF0000 to 0xF01FF           0xE000 to 0xE07F
+PBA        0xF8000 to 0xF8007           0xF000 to 0xF007
+=========  ===========================  ===========================
+
+Entry v of the table is 16 bytes at table offset 16v and holds the fields
+below.
+
+=======  ====================  ========  ==============================================
+Offset   Field                 Access    Content
+=======  ====================  ========  ==============================================
+0x0      Message Address       RW        Bits [31:2] of the address, bits [1:0] read 0
+0x4      Message Upper Addr    RW        Bits [63:32] of the address
+0x8      Message Data          RW        Data of the MWr
+0xC      Vector Control        RW        [0] Mask, reset value 1. Other bits read 0
+=======  ====================  ========  ==============================================
+
+The PBA is one QW. Bit v of its low DW is the pending bit of vector v, and
+its high DW reads zero. The PBA is read-only and writes to it have no effect.
+Message Address, Upper Address and Data hold no reset value. They read as
+undefined until the host writes them, and a message is sent only from an
+unmasked vector, which the host unmasks after writing its entry.
+
+A request to the table or PBA is served when its Length is 1 DW, or 2 DW
+starting at an 8-byte aligned address. A read gets a CplD of its Length with
+Successful Completion, and the byte count and lower address follow the PCIe
+rules for its byte enables. A write changes a DW only when all four of its
+byte enables are set, and a DW with some enables clear is left unchanged. A
+request of any other size is not performed: a read gets a CA completion, a
+write has no effect, and both are logged as a completer abort (section 13.4).
+Completions go through the transmit completion queue as TLPs of the function,
+so those of a bound function leave on its stream.
+
+Whether a request reaches the table is decided by the function's state as in
+section 8.1. A write that reaches the table is applied in every state, and
+the write filter of section 7 has no table field. Requests are served in the
+order they were received. A write is seen by every later read, and by every
+interrupt request taken from 4 cycles after the write was taken by the MSI-X
+unit. An interrupt request taken earlier may use the old or the new entry.
+
+13.2 Interrupt requests
+-----------------------
+
+A request on ``s_msix`` for function f and vector v is decided as it is
+taken, by the rules below in order. The first rule that matches applies.
+
+#. f is FUNC_N or more, the VF does not exist (VF Enable clear or f above
+   NumVFs), or v is not below the vector count of f. The request is dropped.
+#. f is fenced (section 6.3) or its MSI-X Enable is clear. The request is
+   dropped.
+#. The pending bit of v is set, or its Mask is set, or the Function Mask of f
+   is set, or Bus Master Enable of f is clear. The pending bit of v is set.
+#. Otherwise one MWr is sent.
+
+A pending bit is sent as one MWr, and cleared, once its vector and its
+function are unmasked and f has MSI-X Enable and Bus Master Enable set and is
+not fenced. A request to a vector whose bit is pending therefore adds no
+second message. The pending bits of different vectors are sent in any order,
+at one per cycle that the posted queue allows.
+
+The MWr carries the Message Data of the entry as its one DW of payload to the
+Message Address. It has a 3 DW header when Message Upper Address is zero and
+a 4 DW header otherwise, Length 1, First DW BE 0xF, Last DW BE 0, tag 0, TC
+and Attr zero, and requester ID {bus, f}. It is queued in the transmit posted
+queue as a TLP of f, so it takes f's binding (section 6.1) and is discarded as
+a queued request of a fenced function (section 6.3).
+
+MWrs for requests taken in different cycles leave in the order taken, except
+that a pending message may leave before or after a request taken near its
+unmask. ``s_msix_ready`` can be low for one cycle while a host table access
+or a DOE interrupt is served. The DOE capability raises PF vector 0 through
+the same rules (section 13.5).
+
+13.3 AER capability
+-------------------
+
+The AER registers of every function are listed below, at offsets from 0x100.
+Offsets 0x2C to 0x3F read zero and ignore writes. The status, mask and
+severity registers and the header log are sticky: they keep their values
+through ``link_reset`` and function-level reset, and only ``rst`` clears
+them.
+
+=======  ============================  ========  ===========================================
+Offset   Register                      Access    Content
+=======  ============================  ========  ===========================================
+0x00     Extended capability header    RO        PF 0x14020001, VF 0x00020001
+0x04     PCI_ERR_UNCOR_STATUS          RW1C      Implemented bits, see below
+0x08     PCI_ERR_UNCOR_MASK            RW        Implemented bits, reset 0
+0x0C     PCI_ERR_UNCOR_SEVER           RW        Implemented bits, reset 0x00040000
+0x10     PCI_ERR_COR_STATUS            RO        0
+0x14     PCI_ERR_COR_MASK              RO        0
+0x18     PCI_ERR_CAP                   RO        [4:0] First Error Pointer, other bits 0
+0x1C     PCI_ERR_HEADER_LOG            RO        Header DW 0 to 3 at 0x1C to 0x28
+=======  ============================  ========  ===========================================
+
+The implemented uncorrectable bits are POISON_TLP (12), COMP_TIME (14),
+COMP_ABORT (15), UNX_COMP (16), MALF_TLP (18), UNSUP (20) and IDE_CHECK (28),
+which is mask 0x10157000. The other bits read zero and ignore writes. A
+severity bit of 1 makes the error fatal. No correctable error is reported,
+so no ERR_COR is sent.
+
+The header log holds the header of the TLP of the first error. Byte 0 of the
+header is in bits [31:24] of DW 0, as the PCIe header log is laid out. An
+error without a TLP (a completion timeout) logs a header of zero. The First
+Error Pointer and the header log are valid while the status bit that the
+pointer names is set. The host releases them by clearing that bit.
+
+13.4 Error logging and messages
+-------------------------------
+
+An error of function f with AER bit e (section 8.5) has the effects below in
+the cycle it is logged.
+
+- Bit e of f's uncorrectable status is set.
+- If e is not masked and f holds no valid first error, the First Error
+  Pointer is set to e and the header log takes the TLP's header. When
+  several unmasked errors of f are logged in one cycle, which of them is
+  recorded is free.
+- PCI_EXP_DEVSTA of f sets FED when e is fatal and NFED otherwise, masked or
+  not, and URD as well for UNSUP.
+- PCI_STATUS of f sets SIG_TARGET_ABORT for a CA completion sent and
+  DETECTED_PARITY for a poisoned TLP received.
+- If e is not masked and f is not fenced, a message of e's class (ERR_FATAL
+  or ERR_NONFATAL) is made pending for f when the class is enabled. A class is
+  enabled when the matching reporting enable of f's PCI_EXP_DEVCTL (FERE or
+  NFERE) is set or SERR Enable of the PF's PCI_COMMAND is set. An UNSUP error
+  also needs URRE of f.
+
+A completion received with UR status sets REC_MASTER_ABORT of the reading
+function's PCI_STATUS, and one with CA status sets REC_TARGET_ABORT. Neither
+is an AER error. When a message is sent with the PF's SERR Enable set,
+SIG_SYSTEM_ERROR of f's PCI_STATUS is set. PCI_STATUS and PCI_EXP_DEVSTA
+error bits are RW1C and are cleared by ``rst``, ``link_reset`` and a
+function-level reset of their function. CED stays zero.
+
+Each function has one pending bit per class. A pending message is sent once
+and its bit cleared, and errors of the same class and function logged while
+it is pending add no message. A message is never dropped because the posted
+queue is full. The pending bits of a function are cleared when it is fenced
+and by ``link_reset``, so a fenced function sends no message.
+
+The message is a Msg TLP with a 4 DW header and no payload, routed to the
+root complex (Type 0x30), with Message Code 0x31 for ERR_NONFATAL and 0x33
+for ERR_FATAL, requester ID {bus, 0}, tag 0, TC and Attr zero and header DWs 2
+and 3 zero. Every message carries the PF's requester ID, whichever function
+logged the error, and is queued as a TLP of the PF, so it leaves clear unless
+the PF itself is bound. The host finds the function in the AER status
+registers.
+
+13.5 DOE capability
+-------------------
+
+The PF's DOE capability at 0x180 carries data objects between the host and
+firmware through a write mailbox and a read mailbox of 1,024 DW each. Its
+registers are listed below, at offsets from 0x180. A VF has none.
+
+=======  =====================  ======================================================
+Offset   Register               Content
+=======  =====================  ======================================================
+0x00     Header                 0x0001002E (DOE, version 1, next 0)
+0x04     PCI_DOE_CAP            0x00000001: Interrupt Support, message number 0
+0x08     PCI_DOE_CTRL           [0] Abort, writes 1, reads 0. [1] Interrupt Enable,
+                                RW. [31] Go, writes 1, reads 0
+0x0C     PCI_DOE_STATUS         [0] Busy. [1] Interrupt Status, RW1C. [2] Error.
+                                [31] Data Object Ready
+0x10     PCI_DOE_WRITE          Write appends one DW to the write mailbox, read 0
+0x14     PCI_DOE_READ           Read returns the current response DW, write advances
+=======  =====================  ======================================================
+
+A control or status bit is written only when the byte enable of its byte is
+set. A mailbox write acts on the whole DW when any byte enable is set. The
+host exchange runs as follows.
+
+#. The host writes the request object DW by DW to PCI_DOE_WRITE. The object
+   length is taken from bits [17:0] of its second DW, where 0 means 2^18 DW.
+#. The host writes Go. Busy is set, and firmware sees the request (section
+   13.6).
+#. Firmware reads the request, writes the response and sends it. Busy
+   clears, the write mailbox is emptied, Data Object Ready is set and
+   Interrupt Status is set.
+#. The host reads PCI_DOE_READ and writes it to advance, once per DW. The
+   write that advances past the last DW clears Data Object Ready.
+
+Error is set, and the access has no other effect, in the cases below. While
+Error is set, mailbox writes and Go are ignored, and only Abort clears it.
+
+- A PCI_DOE_WRITE write while Busy or Data Object Ready is set.
+- A PCI_DOE_WRITE write when the write mailbox already holds 1,024 DW. The
+  object is discarded.
+- Go while Busy or Data Object Ready is set.
+- Go when the mailbox holds fewer than 2 DW or a count other than the
+  object length. The object is discarded.
+- A PCI_DOE_READ write while Data Object Ready is clear.
+
+A PCI_DOE_READ read while Data Object Ready is clear returns zero. Abort
+acts in the cycle it is written, from any state and whatever firmware is
+doing: both mailboxes are emptied, Busy, Error and Data Object Ready clear,
+any request held by firmware is withdrawn and Interrupt Status is set. Abort
+and Go in one write act as Abort alone.
+
+When Interrupt Status goes from 0 to 1 with Interrupt Enable set, the PF's
+vector 0 is requested as by ``s_msix`` (section 13.2). The DOE state is reset
+by ``rst``, ``link_reset`` and a function-level reset of the PF, which act as
+Abort without setting Interrupt Status.
+
+13.6 DOE firmware registers
+---------------------------
+
+Firmware serves the DOE through the APB registers below. Other offsets from
+0x1018 to 0x1FFF read zero and ignore writes. Every access takes wait states.
+
+=======  ==============  ======  =========================================================
+Offset   Name            Access  Content
+=======  ==============  ======  =========================================================
+0x1000   DOE_STATUS      RO      [0] Request ready. [1] Busy. [2] Data Object Ready.
+                                 [3] Error. [4] Aborted. [26:16] Request length in DW
+0x1004   DOE_CTL         WO      [0] Send the response. [2] Clear Aborted
+0x1008   DOE_RSP_LEN     RW      [10:0] Response length in DW, reset 0
+0x100C   DOE_PTR         RO      [10:0] Request read pointer. [26:16] Response write
+                                 pointer
+0x1010   DOE_REQ_DATA    RO      Next request DW
+0x1014   DOE_RSP_DATA    WO      Next response DW
+=======  ==============  ======  =========================================================
+
+Request ready is set by an accepted Go and cleared by Send and by Abort. Both
+pointers are set to zero when Request ready is set. A DOE_REQ_DATA read
+returns the request DW at the read pointer and advances it, and returns zero
+without advancing once the pointer has reached the request length or when
+Request ready is clear. A DOE_RSP_DATA write stores the DW at the write
+pointer and advances it, and is ignored when Request ready is clear or the
+pointer is at 1,024. Send, while Request ready is set, makes the first
+DOE_RSP_LEN DW of the read mailbox the response, where values above 1,024 act
+as 1,024. Send with DOE_RSP_LEN 0 ends the request with no response, so Busy
+clears and Data Object Ready stays clear. Send is ignored while Request
+ready is clear.
+
+Aborted is set by a host Abort and cleared by DOE_CTL bit 2. IRQ_STATUS bit 8
+is set when Request ready is set and when Aborted is set. A request that
+firmware was reading or answering when the host aborted is gone, and its
+later DOE_RSP_DATA writes and its Send are ignored.
