@@ -1722,9 +1722,10 @@ a queued request of a fenced function (section 6.3).
 
 MWrs for requests taken in different cycles leave in the order taken, except
 that a pending message may leave before or after a request taken near its
-unmask. ``s_msix_ready`` can be low for one cycle while a host table access
-or a DOE interrupt is served. The DOE capability raises PF vector 0 through
-the same rules (section 13.5).
+unmask. ``s_msix_ready`` is also low in a cycle in which the table serves a
+host access, a DOE interrupt or a pending vector, and while an error message
+waits for the posted queue. The DOE capability raises PF vector 0 through the
+same rules (section 13.5).
 
 13.3 AER capability
 -------------------
@@ -1756,9 +1757,12 @@ so no ERR_COR is sent.
 
 The header log holds the header of the TLP of the first error. Byte 0 of the
 header is in bits [31:24] of DW 0, as the PCIe header log is laid out. An
-error without a TLP (a completion timeout) logs a header of zero. The First
-Error Pointer and the header log are valid while the status bit that the
-pointer names is set. The host releases them by clearing that bit.
+error without a TLP (a completion timeout) logs a header of zero. A table
+access of the wrong size logs a memory request header whose address field
+holds the BAR0 offset of the access. The First Error Pointer and the header
+log are valid while the status bit that the pointer names is set. The host
+releases them by clearing that bit. When no first error is held they keep
+their last values, and after ``rst`` they read zero.
 
 13.4 Error logging and messages
 -------------------------------
@@ -1783,16 +1787,17 @@ the cycle it is logged.
 
 A completion received with UR status sets REC_MASTER_ABORT of the reading
 function's PCI_STATUS, and one with CA status sets REC_TARGET_ABORT. Neither
-is an AER error. When a message is sent with the PF's SERR Enable set,
-SIG_SYSTEM_ERROR of f's PCI_STATUS is set. PCI_STATUS and PCI_EXP_DEVSTA
+is an AER error. When an error makes a message pending while the PF's SERR
+Enable is set, SIG_SYSTEM_ERROR of f's PCI_STATUS is set. PCI_STATUS and PCI_EXP_DEVSTA
 error bits are RW1C and are cleared by ``rst``, ``link_reset`` and a
 function-level reset of their function. CED stays zero.
 
 Each function has one pending bit per class. A pending message is sent once
 and its bit cleared, and errors of the same class and function logged while
 it is pending add no message. A message is never dropped because the posted
-queue is full. The pending bits of a function are cleared when it is fenced
-and by ``link_reset``, so a fenced function sends no message.
+queue is full. The pending bits of a function are cleared when it is fenced,
+by its function-level reset and by ``link_reset``, so a fenced function sends
+no message. A message already handed to the posted queue still leaves.
 
 The message is a Msg TLP with a 4 DW header and no payload, routed to the
 root complex (Type 0x30), with Message Code 0x31 for ERR_NONFATAL and 0x33

@@ -1,0 +1,587 @@
+// ============================================================================
+// spk_msix_err_table.v : MSI-X tables, pending bits and interrupt issue
+// ============================================================================
+`include "spk_defs.vh"
+
+module spk_msix_err_table #(
+    parameter DATA_W   = `SPK_DATA_W,
+    parameter FUNC_N   = `SPK_FUNC_N,
+    parameter FUNC_W   = `SPK_FUNC_W,
+    parameter POST_N   = 4,
+    parameter POST_W   = 3
+) (
+    input wire clk,
+    input wire rst,
+    input wire link_reset,
+
+    // interrupt requests from the accelerator
+    input  wire                     s_msix_valid,
+    output wire                     s_msix_ready,
+    input  wire [              7:0] s_msix_func,
+    input  wire [`SPK_VECTOR_W-1:0] s_msix_vector,
+
+    // PF vector 0 request from the DOE capability
+    input wire doe_irq_valid,
+
+    // host table and PBA requests, in receive order
+    input  wire              mx_req_valid,
+    output wire              mx_req_ready,
+    input  wire              mx_req_write,
+    input  wire [FUNC_W-1:0] mx_req_func,
+    input  wire [      19:2] mx_req_addr,
+    input  wire [      10:0] mx_req_len_dw,
+    input  wire [       3:0] mx_req_fbe,
+    input  wire [       3:0] mx_req_lbe,
+    input  wire [      63:0] mx_req_data,
+    input  wire [      15:0] mx_req_reqid,
+    input  wire [       7:0] mx_req_tag,
+    input  wire [       2:0] mx_req_attr,
+    input  wire [       2:0] mx_req_tc,
+
+    // host completions
+    output wire              mx_cpl_tx_valid,
+    input  wire              mx_cpl_tx_ready,
+    output wire [FUNC_W-1:0] mx_cpl_tx_func,
+    output wire [     127:0] mx_cpl_tx_hdr,
+    output wire              mx_cpl_tx_h4,
+    output wire [      10:0] mx_cpl_tx_len_dw,
+    output wire [DATA_W-1:0] mx_cpl_tx_data,
+    output wire              mx_cpl_tx_data_valid,
+    input  wire              mx_cpl_tx_data_ready,
+    output wire              mx_cpl_tx_data_last,
+
+    // interrupt writes toward the posted FIFO
+    output reg               irq_push_valid,
+    output reg  [FUNC_W-1:0] irq_push_func,
+    output reg  [      63:2] irq_push_addr,
+    output reg  [      31:0] irq_push_data,
+    input  wire [POST_W-1:0] post_count,
+    input  wire              msg_wait,
+    output wire              irq_issue,
+    output wire              post_room,
+
+    // oversized table access, logged as a completer abort
+    output reg               abort_evt_valid,
+    output reg  [FUNC_W-1:0] abort_evt_func,
+    output reg               abort_evt_write,
+    output reg  [     127:0] abort_evt_hdr,
+
+    // function state
+    input wire [       7:0] cfg_bus,
+    input wire [FUNC_N-1:0] cfg_msix_en,
+    input wire [FUNC_N-1:0] cfg_msix_mask,
+    input wire [FUNC_N-1:0] cfg_bm_en,
+    input wire              cfg_vf_en,
+    input wire [      15:0] cfg_num_vfs,
+    input wire [FUNC_N-1:0] if_fence,
+    input wire              func_reset_valid,
+    input wire [FUNC_W-1:0] func_reset_func,
+    input wire              vf_reset_all,
+
+    // quiescence
+    output wire [FUNC_N-1:0] table_busy
+);
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam PF_VEC = 32;
+  localparam VF_VEC = 8;
+  localparam ENTRY_N = PF_VEC + (FUNC_N - 1) * VF_VEC;
+  localparam ENTRY_W = $clog2(ENTRY_N);
+  localparam [ENTRY_W-1:0] VF_BASE = PF_VEC - VF_VEC;
+  localparam [POST_W:0] POST_LIMIT = POST_N;
+  localparam [15:0] FUNC_LIMIT = FUNC_N;
+
+  integer i;
+
+  // --------------------------------------------------------------------------
+  // Entry index of a function and vector
+  // --------------------------------------------------------------------------
+  function [ENTRY_W-1:0] entry_of(input [FUNC_W-1:0] func, input [4:0] vector);
+    begin
+      if (func == {FUNC_W{1'b0}}) entry_of = {{(ENTRY_W - 5) {1'b0}}, vector};
+      else entry_of = VF_BASE + {{(ENTRY_W - FUNC_W - 3) {1'b0}}, func, vector[2:0]};
+    end
+  endfunction
+
+  function [FUNC_W-1:0] func_of(input integer entry);
+    begin
+      if (entry < PF_VEC) func_of = {FUNC_W{1'b0}};
+      else func_of = FUNC_W'((entry - (PF_VEC - VF_VEC)) / VF_VEC);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Function state
+  // --------------------------------------------------------------------------
+  reg  [ FUNC_N-1:0] func_exists;
+  wire [ FUNC_N-1:0] func_send_ok;
+
+  always @* begin
+    for (i = 0; i < FUNC_N; i = i + 1) begin
+      func_exists[i] = (i == 0) || (cfg_vf_en && (i <= cfg_num_vfs));
+    end
+  end
+
+  assign func_send_ok = func_exists & cfg_msix_en & ~cfg_msix_mask & cfg_bm_en & ~if_fence;
+
+  // --------------------------------------------------------------------------
+  // Mask and pending flops
+  // --------------------------------------------------------------------------
+  reg  [ENTRY_N-1:0] mask_reg;
+  reg  [ENTRY_N-1:0] pend_reg;
+  reg  [ENTRY_N-1:0] entry_send_ok;
+  reg  [ENTRY_N-1:0] entry_reset;
+
+  always @* begin
+    for (i = 0; i < ENTRY_N; i = i + 1) begin
+      entry_send_ok[i] = func_send_ok[func_of(i)];
+      entry_reset[i]   = (func_reset_valid && func_reset_func == func_of(i)) ||
+                         (vf_reset_all && i >= PF_VEC);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pending candidate
+  // --------------------------------------------------------------------------
+  // The candidate is registered, and the entry taken in this cycle is left out
+  // of the next candidate so that pending messages leave one per cycle.
+  reg                cand_valid_reg;
+  reg  [ENTRY_W-1:0] cand_entry_reg;
+  reg  [ FUNC_W-1:0] cand_func_reg;
+  wire               pend_take;
+  reg  [ENTRY_N-1:0] sendable;
+  reg  [ FUNC_N-1:0] func_has;
+  reg                cand_valid;
+  reg  [ENTRY_W-1:0] cand_entry;
+  reg  [ FUNC_W-1:0] cand_func;
+  reg  [        4:0] group_first;
+  reg                group_found;
+
+  always @* begin
+    for (i = 0; i < ENTRY_N; i = i + 1) begin
+      sendable[i] = pend_reg[i] && !mask_reg[i] && entry_send_ok[i] &&
+          !(pend_take && cand_entry_reg == ENTRY_W'(i));
+    end
+    func_has = {FUNC_N{1'b0}};
+    for (i = 0; i < ENTRY_N; i = i + 1) begin
+      if (sendable[i]) func_has[func_of(i)] = 1'b1;
+    end
+    cand_func = {FUNC_W{1'b0}};
+    for (i = FUNC_N - 1; i >= 0; i = i - 1) begin
+      if (func_has[i]) cand_func = FUNC_W'(i);
+    end
+    group_first = 5'd0;
+    group_found = 1'b0;
+    for (i = PF_VEC - 1; i >= 0; i = i - 1) begin
+      if (cand_func == {FUNC_W{1'b0}}) begin
+        if (sendable[i]) begin
+          group_first = 5'(i);
+          group_found = 1'b1;
+        end
+      end else if (i < VF_VEC) begin
+        if (sendable[entry_of(cand_func, 5'(i))]) begin
+          group_first = 5'(i);
+          group_found = 1'b1;
+        end
+      end
+    end
+    cand_valid = |func_has && group_found;
+    cand_entry = entry_of(cand_func, group_first);
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot select
+  // --------------------------------------------------------------------------
+  // One request uses the table per cycle: a host access first, then the DOE
+  // vector, a pending message, and a new request. The posted FIFO room counts
+  // the two interrupt writes still in the pipeline.
+  reg                 s1_valid_reg;
+  reg                 s1_host_reg;
+  reg                 s1_send_reg;
+  reg                 doe_pend_reg;
+  wire                cpl_busy;
+  wire                live = !rst && !link_reset;
+  wire [POST_W:0] reserved = {1'b0, post_count} + {{POST_W{1'b0}}, s1_send_reg} +
+      {{POST_W{1'b0}}, irq_push_valid};
+  assign post_room = reserved < POST_LIMIT;
+
+  wire                host_take = live && mx_req_valid &&
+      (mx_req_write || (!cpl_busy && !(s1_valid_reg && s1_host_reg)));
+  wire                irq_slot = live && !host_take && post_room;
+  wire                doe_take = irq_slot && doe_pend_reg;
+  wire                cand_ok = cand_valid_reg && sendable_now(cand_entry_reg);
+  assign pend_take = irq_slot && !doe_pend_reg && cand_ok;
+  wire                new_take = irq_slot && !doe_pend_reg && !cand_ok && !msg_wait &&
+      s_msix_valid;
+
+  function sendable_now(input [ENTRY_W-1:0] entry);
+    begin
+      sendable_now = pend_reg[entry] && !mask_reg[entry] && entry_send_ok[entry];
+    end
+  endfunction
+
+  assign s_msix_ready = irq_slot && !doe_pend_reg && !cand_ok && !msg_wait;
+  assign mx_req_ready = host_take;
+  assign irq_issue    = doe_take || pend_take || new_take;
+
+  // --------------------------------------------------------------------------
+  // New request decision
+  // --------------------------------------------------------------------------
+  wire [FUNC_W-1:0] req_func = s_msix_func[FUNC_W-1:0];
+  wire              req_func_ok = ({8'd0, s_msix_func} < FUNC_LIMIT) && func_exists[req_func];
+  wire              req_vec_ok = (req_func == {FUNC_W{1'b0}}) ? (s_msix_vector < 8'(PF_VEC)) :
+      (s_msix_vector < 8'(VF_VEC));
+  wire [ENTRY_W-1:0] req_entry = entry_of(req_func, s_msix_vector[4:0]);
+  wire              req_drop = !req_func_ok || !req_vec_ok || if_fence[req_func] ||
+      !cfg_msix_en[req_func];
+  wire              req_hold = pend_reg[req_entry] || mask_reg[req_entry] ||
+      cfg_msix_mask[req_func] || !cfg_bm_en[req_func];
+  wire              new_send = new_take && !req_drop && !req_hold;
+
+  // The DOE vector follows the rules of a new request on PF vector 0
+  wire doe_drop = if_fence[0] || !cfg_msix_en[0];
+  wire doe_hold = pend_reg[0] || mask_reg[0] || cfg_msix_mask[0] || !cfg_bm_en[0];
+  wire doe_send = doe_take && !doe_drop && !doe_hold;
+  wire doe_set_pend = doe_take && !doe_drop && doe_hold;
+  wire              new_pend = new_take && !req_drop && req_hold;
+
+  // --------------------------------------------------------------------------
+  // Host request decode
+  // --------------------------------------------------------------------------
+  wire              host_pf = mx_req_func == {FUNC_W{1'b0}};
+  wire              host_pba = host_pf ? mx_req_addr[15] : mx_req_addr[12];
+  wire [       4:0] host_vector = host_pf ? mx_req_addr[8:4] : {2'b00, mx_req_addr[6:4]};
+  wire [ENTRY_W-1:0] host_entry = entry_of(mx_req_func, host_vector);
+  wire              host_size_ok = (mx_req_len_dw == 11'd1) ||
+      (mx_req_len_dw == 11'd2 && !mx_req_addr[2]);
+  wire              host_two = mx_req_len_dw == 11'd2;
+  wire              host_wr = host_take && mx_req_write && host_size_ok && !host_pba;
+  wire [       1:0] dw0_sel = mx_req_addr[3:2];
+  wire              dw0_full = mx_req_fbe == 4'hF;
+  wire              dw1_full = mx_req_lbe == 4'hF;
+
+  // DW n of the entry written by this request
+  reg  [       3:0] wr_dw;
+  reg  [      31:2] wr_val0;
+  reg  [      31:0] wr_val1;
+  reg  [      31:0] wr_val2;
+  reg               wr_mask;
+
+  always @* begin
+    wr_dw   = 4'd0;
+    wr_val0 = mx_req_data[31:2];
+    wr_val1 = mx_req_data[31:0];
+    wr_val2 = mx_req_data[31:0];
+    wr_mask = mx_req_data[0];
+    if (host_wr) begin
+      if (host_two) begin
+        if (dw0_sel[1]) begin
+          wr_dw[2] = dw0_full;
+          wr_dw[3] = dw1_full;
+          wr_mask  = mx_req_data[32];
+        end else begin
+          wr_dw[0] = dw0_full;
+          wr_dw[1] = dw1_full;
+          wr_val1  = mx_req_data[63:32];
+        end
+      end else begin
+        wr_dw[dw0_sel] = dw0_full;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Table RAMs
+  // --------------------------------------------------------------------------
+  wire               irq_read = doe_take || pend_take || new_send;
+  wire [ENTRY_W-1:0] irq_entry = doe_take ? {ENTRY_W{1'b0}} :
+      pend_take ? cand_entry_reg : req_entry;
+  wire               host_rd = host_take && !mx_req_write && host_size_ok && !host_pba;
+  wire [ENTRY_W-1:0] ram_addr = host_take ? host_entry : irq_entry;
+  wire [      31:2] ram_lo;
+  wire [      31:0] ram_hi;
+  wire [      31:0] ram_data;
+
+  spk_ram_sp #(
+      .WIDTH(30),
+      .DEPTH(ENTRY_N)
+  ) u_addr_lo (
+      .clk  (clk),
+      .en   (host_rd || wr_dw[0] || irq_read),
+      .we   (wr_dw[0]),
+      .addr (ram_addr),
+      .wdata(wr_val0),
+      .rdata(ram_lo)
+  );
+
+  spk_ram_sp #(
+      .WIDTH(32),
+      .DEPTH(ENTRY_N)
+  ) u_addr_hi (
+      .clk  (clk),
+      .en   (host_rd || wr_dw[1] || irq_read),
+      .we   (wr_dw[1]),
+      .addr (ram_addr),
+      .wdata(wr_val1),
+      .rdata(ram_hi)
+  );
+
+  spk_ram_sp #(
+      .WIDTH(32),
+      .DEPTH(ENTRY_N)
+  ) u_data (
+      .clk  (clk),
+      .en   (host_rd || wr_dw[2] || irq_read),
+      .we   (wr_dw[2]),
+      .addr (ram_addr),
+      .wdata(wr_val2),
+      .rdata(ram_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Mask, pending and DOE request updates
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst || link_reset) begin
+      mask_reg       <= {ENTRY_N{1'b1}};
+      pend_reg       <= {ENTRY_N{1'b0}};
+      doe_pend_reg   <= 1'b0;
+      cand_valid_reg <= 1'b0;
+      cand_entry_reg <= {ENTRY_W{1'b0}};
+      cand_func_reg  <= {FUNC_W{1'b0}};
+    end else begin
+      if (wr_dw[3]) begin
+        mask_reg[host_entry] <= wr_mask;
+      end
+      if (pend_take) begin
+        pend_reg[cand_entry_reg] <= 1'b0;
+      end
+      if (new_pend) begin
+        pend_reg[req_entry] <= 1'b1;
+      end
+      if (doe_set_pend) begin
+        pend_reg[0] <= 1'b1;
+      end
+      if (doe_take) begin
+        doe_pend_reg <= 1'b0;
+      end else if (doe_irq_valid) begin
+        doe_pend_reg <= 1'b1;
+      end
+      for (i = 0; i < ENTRY_N; i = i + 1) begin
+        if (entry_reset[i]) begin
+          mask_reg[i] <= 1'b1;
+          pend_reg[i] <= 1'b0;
+        end
+      end
+      cand_valid_reg <= cand_valid;
+      cand_entry_reg <= cand_entry;
+      cand_func_reg  <= cand_func;
+    end
+  end
+
+
+  // --------------------------------------------------------------------------
+  // Stage 1: RAM read
+  // --------------------------------------------------------------------------
+  reg  [FUNC_W-1:0] s1_func_reg;
+  reg               s1_mask_reg;
+  reg  [      31:0] s1_pba_reg;
+  reg               s1_pba_sel_reg;
+  reg               s1_abort_reg;
+  reg  [       1:0] s1_dw_reg;
+  reg               s1_two_reg;
+  reg  [      19:2] s1_addr_reg;
+  reg  [      10:0] s1_len_reg;
+  reg  [       3:0] s1_fbe_reg;
+  reg  [       3:0] s1_lbe_reg;
+  reg  [      15:0] s1_reqid_reg;
+  reg  [       7:0] s1_tag_reg;
+  reg  [       2:0] s1_attr_reg;
+  reg  [       2:0] s1_tc_reg;
+  reg               s1_write_reg;
+  reg  [      31:0] pba_value;
+
+  always @* begin
+    pba_value = 32'd0;
+    if (host_pf) begin
+      pba_value = pend_reg[31:0];
+    end else begin
+      for (i = 0; i < VF_VEC; i = i + 1) begin
+        pba_value[i] = pend_reg[entry_of(mx_req_func, 5'(i))];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || link_reset) begin
+      s1_valid_reg <= 1'b0;
+      s1_host_reg  <= 1'b0;
+      s1_send_reg  <= 1'b0;
+    end else begin
+      s1_valid_reg <= host_take || doe_send || pend_take || new_send;
+      s1_host_reg  <= host_take;
+      s1_send_reg  <= !host_take && (doe_send || pend_take || new_send);
+    end
+    s1_func_reg    <= host_take ? mx_req_func : doe_take ? {FUNC_W{1'b0}} :
+        pend_take ? cand_func_reg : req_func;
+    s1_mask_reg    <= mask_reg[host_entry];
+    s1_pba_reg     <= pba_value;
+    s1_pba_sel_reg <= host_pba;
+    s1_abort_reg   <= !host_size_ok;
+    s1_dw_reg      <= dw0_sel;
+    s1_two_reg     <= host_two;
+    s1_addr_reg    <= mx_req_addr;
+    s1_len_reg     <= mx_req_len_dw;
+    s1_fbe_reg     <= mx_req_fbe;
+    s1_lbe_reg     <= mx_req_lbe;
+    s1_reqid_reg   <= mx_req_reqid;
+    s1_tag_reg     <= mx_req_tag;
+    s1_attr_reg    <= mx_req_attr;
+    s1_tc_reg      <= mx_req_tc;
+    s1_write_reg   <= mx_req_write;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: interrupt write
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst || link_reset) begin
+      irq_push_valid <= 1'b0;
+    end else begin
+      irq_push_valid <= s1_send_reg;
+    end
+    irq_push_func <= s1_func_reg;
+    irq_push_addr <= {ram_hi, ram_lo};
+    irq_push_data <= ram_data;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: host completion
+  // --------------------------------------------------------------------------
+  reg  [31:0] entry_dw[0:3];
+  wire [31:0] cpl_dw0;
+  wire [31:0] cpl_dw1;
+
+  always @* begin
+    entry_dw[0] = {ram_lo, 2'b00};
+    entry_dw[1] = ram_hi;
+    entry_dw[2] = ram_data;
+    entry_dw[3] = {31'd0, s1_mask_reg};
+  end
+
+  assign cpl_dw0 = s1_pba_sel_reg ? (s1_dw_reg[0] ? 32'd0 : s1_pba_reg) : entry_dw[s1_dw_reg];
+  assign cpl_dw1 = s1_pba_sel_reg ? 32'd0 : entry_dw[{s1_dw_reg[1], 1'b1}];
+
+  // Byte count and lower address from the enables
+  wire [1:0] first_skip = s1_fbe_reg[0] ? 2'd0 : s1_fbe_reg[1] ? 2'd1 :
+      s1_fbe_reg[2] ? 2'd2 : s1_fbe_reg[3] ? 2'd3 : 2'd0;
+  wire [1:0] first_top = s1_fbe_reg[3] ? 2'd3 : s1_fbe_reg[2] ? 2'd2 :
+      s1_fbe_reg[1] ? 2'd1 : 2'd0;
+  wire [1:0] last_top = s1_lbe_reg[3] ? 2'd3 : s1_lbe_reg[2] ? 2'd2 :
+      s1_lbe_reg[1] ? 2'd1 : 2'd0;
+  wire [12:0] one_dw_bytes = (s1_fbe_reg == 4'd0) ? 13'd1 :
+      ({11'd0, first_top} - {11'd0, first_skip} + 13'd1);
+  wire [12:0] many_dw_bytes = {s1_len_reg[10:0], 2'b00} - {11'd0, first_skip} -
+      (13'd3 - {11'd0, last_top});
+  // A 4 KiB byte count is encoded as zero, so bit 12 is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [12:0] byte_count = (s1_len_reg == 11'd1) ? one_dw_bytes : many_dw_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 6:0] lower_addr = {s1_addr_reg[6:2], first_skip};
+  wire [ 2:0] cpl_status = s1_abort_reg ? `SPK_CPL_CA : `SPK_CPL_SC;
+  wire [ 1:0] cpl_len = s1_abort_reg ? 2'd0 : s1_two_reg ? 2'd2 : 2'd1;
+  wire [15:0] completer_id = {cfg_bus, {(8 - FUNC_W) {1'b0}}, s1_func_reg};
+  wire [127:0] cpl_hdr;
+
+  assign cpl_hdr[7:0]    = s1_abort_reg ? {3'b000, `SPK_TYPE_CPL} : {3'b010, `SPK_TYPE_CPL};
+  assign cpl_hdr[15:8]   = {1'b0, s1_tc_reg, 1'b0, s1_attr_reg[2], 2'b00};
+  assign cpl_hdr[23:16]  = {2'b00, s1_attr_reg[1:0], 4'b0000};
+  assign cpl_hdr[31:24]  = {6'd0, cpl_len};
+  assign cpl_hdr[39:32]  = completer_id[15:8];
+  assign cpl_hdr[47:40]  = completer_id[7:0];
+  assign cpl_hdr[55:48]  = {cpl_status, 1'b0, byte_count[11:8]};
+  assign cpl_hdr[63:56]  = byte_count[7:0];
+  assign cpl_hdr[71:64]  = s1_reqid_reg[15:8];
+  assign cpl_hdr[79:72]  = s1_reqid_reg[7:0];
+  assign cpl_hdr[87:80]  = s1_tag_reg;
+  assign cpl_hdr[95:88]  = {1'b0, lower_addr};
+  assign cpl_hdr[127:96] = 32'd0;
+
+  reg               cpl_hdr_pend_reg;
+  reg               cpl_data_pend_reg;
+  reg  [FUNC_W-1:0] cpl_func_reg;
+  reg  [     127:0] cpl_hdr_reg;
+  reg  [      10:0] cpl_len_reg;
+  reg  [      63:0] cpl_data_reg;
+  wire              s1_read = s1_valid_reg && s1_host_reg && !s1_write_reg;
+
+  always @(posedge clk) begin
+    if (rst || link_reset) begin
+      cpl_hdr_pend_reg  <= 1'b0;
+      cpl_data_pend_reg <= 1'b0;
+    end else begin
+      if (s1_read) begin
+        cpl_hdr_pend_reg  <= 1'b1;
+        cpl_data_pend_reg <= !s1_abort_reg;
+      end else begin
+        if (mx_cpl_tx_ready) cpl_hdr_pend_reg <= 1'b0;
+        if (mx_cpl_tx_data_ready) cpl_data_pend_reg <= 1'b0;
+      end
+    end
+    if (s1_read) begin
+      cpl_func_reg <= s1_func_reg;
+      cpl_hdr_reg  <= cpl_hdr;
+      cpl_len_reg  <= {9'd0, cpl_len};
+      cpl_data_reg <= {s1_two_reg ? cpl_dw1 : 32'd0, cpl_dw0};
+    end
+  end
+
+  assign cpl_busy = cpl_hdr_pend_reg || cpl_data_pend_reg;
+
+  assign mx_cpl_tx_valid      = cpl_hdr_pend_reg;
+  assign mx_cpl_tx_func       = cpl_func_reg;
+  assign mx_cpl_tx_hdr        = cpl_hdr_reg;
+  assign mx_cpl_tx_h4         = 1'b0;
+  assign mx_cpl_tx_len_dw     = cpl_len_reg;
+  assign mx_cpl_tx_data       = {{(DATA_W - 64) {1'b0}}, cpl_data_reg};
+  assign mx_cpl_tx_data_valid = cpl_data_pend_reg;
+  assign mx_cpl_tx_data_last  = cpl_data_pend_reg;
+
+  // --------------------------------------------------------------------------
+  // Oversized access event
+  // --------------------------------------------------------------------------
+  // Header of the request in wire byte order, for the header log
+  wire [7:0] req_fmt_type = s1_write_reg ? {3'b010, `SPK_TYPE_MEM} : {3'b000, `SPK_TYPE_MEM};
+  wire [31:0] req_addr = {12'd0, s1_addr_reg, 2'b00};
+
+  always @(posedge clk) begin
+    if (rst || link_reset) begin
+      abort_evt_valid <= 1'b0;
+    end else begin
+      abort_evt_valid <= s1_valid_reg && s1_host_reg && s1_abort_reg;
+    end
+    abort_evt_func  <= s1_func_reg;
+    abort_evt_write <= s1_write_reg;
+    abort_evt_hdr  <= {32'd0, req_addr[7:0], req_addr[15:8], req_addr[23:16], req_addr[31:24],
+                       s1_lbe_reg, s1_fbe_reg, s1_tag_reg, s1_reqid_reg[7:0], s1_reqid_reg[15:8],
+                       s1_len_reg[7:0], {6'd0, s1_len_reg[9:8]}, {1'b0, s1_tc_reg, 4'd0},
+                       req_fmt_type};
+  end
+
+  // --------------------------------------------------------------------------
+  // Quiescence
+  // --------------------------------------------------------------------------
+  reg [FUNC_N-1:0] busy;
+
+  always @* begin
+    busy = {FUNC_N{1'b0}};
+    if (s1_valid_reg) busy[s1_func_reg] = 1'b1;
+    if (irq_push_valid) busy[irq_push_func] = 1'b1;
+    if (cpl_busy) busy[cpl_func_reg] = 1'b1;
+  end
+
+  assign table_busy = busy;
+
+endmodule
