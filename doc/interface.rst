@@ -1842,7 +1842,8 @@ host exchange runs as follows.
    write that advances past the last DW clears Data Object Ready.
 
 Error is set, and the access has no other effect, in the cases below. While
-Error is set, mailbox writes and Go are ignored, and only Abort clears it.
+Error is set, PCI_DOE_WRITE writes and Go are ignored, and only Abort clears
+it.
 
 - A PCI_DOE_WRITE write while Busy or Data Object Ready is set.
 - A PCI_DOE_WRITE write when the write mailbox already holds 1,024 DW. The
@@ -1859,9 +1860,10 @@ any request held by firmware is withdrawn and Interrupt Status is set. Abort
 and Go in one write act as Abort alone.
 
 When Interrupt Status goes from 0 to 1 with Interrupt Enable set, the PF's
-vector 0 is requested as by ``s_msix`` (section 13.2). The DOE state is reset
-by ``rst``, ``link_reset`` and a function-level reset of the PF, which act as
-Abort without setting Interrupt Status.
+vector 0 is requested as by ``s_msix`` (section 13.2). ``link_reset`` and a
+function-level reset of the PF act as Abort, except that Interrupt Status and
+Interrupt Enable are cleared. ``rst`` clears every DOE register, including
+the firmware registers of section 13.6.
 
 13.6 DOE firmware registers
 ---------------------------
