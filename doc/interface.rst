@@ -1751,7 +1751,7 @@ Offset   Register                      Access    Content
 
 The implemented uncorrectable bits are POISON_TLP (12), COMP_TIME (14),
 COMP_ABORT (15), UNX_COMP (16), MALF_TLP (18), UNSUP (20) and IDE_CHECK (28),
-which is mask 0x10157000. The other bits read zero and ignore writes. A
+which is mask 0x1015D000. The other bits read zero and ignore writes. A
 severity bit of 1 makes the error fatal. No correctable error is reported,
 so no ERR_COR is sent.
 

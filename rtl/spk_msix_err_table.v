@@ -566,8 +566,8 @@ module spk_msix_err_table #(
     abort_evt_write <= s1_write_reg;
     abort_evt_hdr  <= {32'd0, req_addr[7:0], req_addr[15:8], req_addr[23:16], req_addr[31:24],
                        s1_lbe_reg, s1_fbe_reg, s1_tag_reg, s1_reqid_reg[7:0], s1_reqid_reg[15:8],
-                       s1_len_reg[7:0], {6'd0, s1_len_reg[9:8]}, {1'b0, s1_tc_reg, 4'd0},
-                       req_fmt_type};
+                       s1_len_reg[7:0], {2'b00, s1_attr_reg[1:0], 2'b00, s1_len_reg[9:8]},
+                       {1'b0, s1_tc_reg, 1'b0, s1_attr_reg[2], 2'b00}, req_fmt_type};
   end
 
   // --------------------------------------------------------------------------

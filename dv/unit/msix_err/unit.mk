@@ -1,0 +1,41 @@
+# ============================================================================
+# unit.mk : MSI-X and error unit test
+# ============================================================================
+MSIX_DIR   := dv/unit/msix_err
+MSIX_BUILD := $(BUILD_DIR)/msix_err
+MSIX_RTL   := $(RTL_DIR)/spk_msix_err.v \
+              $(RTL_DIR)/spk_msix_err_table.v \
+              $(RTL_DIR)/spk_msix_err_aer.v \
+              $(RTL_DIR)/spk_msix_err_post.v \
+              $(RTL_DIR)/spk_ram_sp.v
+MSIX_SRC   := $(MSIX_DIR)/tb_msix_err.sv \
+              dv/checkers/spk_msix_err_chk.sv \
+              $(MSIX_RTL)
+MSIX_MODES := table mask burst aer random
+
+.PHONY: test-msix-err lint-msix-err
+test-msix-err:
+	@set -e; for b in large small; do \
+	  def=""; [ $$b = small ] && def="+define+SPK_SMALL"; \
+	  mkdir -p $(MSIX_BUILD)/$$b; \
+	  $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j 2 --x-initial unique \
+	    -I$(RTL_DIR) $$def --top-module tb_msix_err -Mdir $(MSIX_BUILD)/obj_$$b -o sim \
+	    $(MSIX_SRC) > $(MSIX_BUILD)/build_$$b.log 2>&1 || \
+	    { grep -E '%Error' $(MSIX_BUILD)/build_$$b.log; exit 1; }; \
+	  seed=1; for m in $(MSIX_MODES); do \
+	    $(MSIX_BUILD)/obj_$$b/sim +mode=$$m +name=msix_err_$${b}_$$m +count=600 \
+	      +verilator+rand+reset+2 +verilator+seed+$$seed > $(MSIX_BUILD)/$$b/$$m.log 2>&1 || \
+	      { tail -n 30 $(MSIX_BUILD)/$$b/$$m.log; exit 1; }; \
+	    grep -E '^RESULT' $(MSIX_BUILD)/$$b/$$m.log; \
+	    seed=$$((seed + 1)); \
+	  done; \
+	done
+
+# The unit alone, both builds
+lint-msix-err:
+	@set -e; for def in "" "-DSPK_SMALL"; do \
+	  $(VERILATOR) --lint-only -Wall -I$(RTL_DIR) $$def --top-module spk_msix_err $(MSIX_RTL); \
+	  $(SLANG) -I$(RTL_DIR) $$def --top spk_msix_err $(MSIX_RTL) -q --error-limit 50; \
+	done
+
+UNIT_TESTS += test-msix-err
