@@ -1875,7 +1875,8 @@ Firmware serves the DOE through the APB registers below. Other offsets from
 Offset   Name            Access  Content
 =======  ==============  ======  =========================================================
 0x1000   DOE_STATUS      RO      [0] Request ready. [1] Busy. [2] Data Object Ready.
-                                 [3] Error. [4] Aborted. [26:16] Request length in DW
+                                 [3] Error. [4] Aborted. [26:16] Request length in DW,
+                                 zero while Request ready is clear
 0x1004   DOE_CTL         WO      [0] Send the response. [2] Clear Aborted
 0x1008   DOE_RSP_LEN     RW      [10:0] Response length in DW, reset 0
 0x100C   DOE_PTR         RO      [10:0] Request read pointer. [26:16] Response write

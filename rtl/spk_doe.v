@@ -272,8 +272,8 @@ module spk_doe (
     endcase
     case (doe_fw_addr)
       F_STATUS:
-      fw_value = {5'd0, req_len_reg, 11'd0, aborted_reg, error_reg, ready_reg, busy_reg,
-                  req_ready_reg};
+      fw_value = {5'd0, req_ready_reg ? req_len_reg : {CNT_W{1'b0}}, 11'd0, aborted_reg,
+                  error_reg, ready_reg, busy_reg, req_ready_reg};
       F_RSP_LEN: fw_value = {21'd0, rsp_len_reg};
       F_PTR:     fw_value = {5'd0, rsp_ptr_reg, 5'd0, req_ptr_reg};
       default:   fw_value = 32'd0;

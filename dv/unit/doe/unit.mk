@@ -1,0 +1,33 @@
+# ============================================================================
+# unit.mk : DOE mailbox unit test
+# ============================================================================
+DOE_DIR   := dv/unit/doe
+DOE_BUILD := $(BUILD_DIR)/doe
+DOE_RTL   := $(RTL_DIR)/spk_doe.v \
+             $(RTL_DIR)/spk_ram_sp.v
+DOE_SRC   := $(DOE_DIR)/tb_doe.sv \
+             dv/checkers/spk_doe_chk.sv \
+             $(DOE_RTL)
+DOE_MODES := basic errors abort
+
+.PHONY: test-doe lint-doe
+test-doe:
+	@set -e; mkdir -p $(DOE_BUILD)/run; \
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j 2 --x-initial unique \
+	  -I$(RTL_DIR) --top-module tb_doe -Mdir $(DOE_BUILD)/obj -o sim \
+	  $(DOE_SRC) > $(DOE_BUILD)/build.log 2>&1 || \
+	  { grep -E '%Error' $(DOE_BUILD)/build.log; exit 1; }; \
+	seed=1; for m in $(DOE_MODES); do \
+	  $(DOE_BUILD)/obj/sim +mode=$$m +name=doe_$$m \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $(DOE_BUILD)/run/$$m.log 2>&1 || \
+	    { tail -n 30 $(DOE_BUILD)/run/$$m.log; exit 1; }; \
+	  grep -E '^RESULT' $(DOE_BUILD)/run/$$m.log; \
+	  seed=$$((seed + 1)); \
+	done
+
+# The unit alone. It has no build parameter, so one pass covers both builds.
+lint-doe:
+	@$(VERILATOR) --lint-only -Wall -I$(RTL_DIR) --top-module spk_doe $(DOE_RTL)
+	@$(SLANG) -I$(RTL_DIR) --top spk_doe $(DOE_RTL) -q --error-limit 50
+
+UNIT_TESTS += test-doe
