@@ -211,16 +211,11 @@ module spk_msix_err_table #(
       (mx_req_write || (!cpl_busy && !(s1_valid_reg && s1_host_reg)));
   wire                irq_slot = live && !host_take && post_room;
   wire                doe_take = irq_slot && doe_pend_reg;
-  wire                cand_ok = cand_valid_reg && sendable_now(cand_entry_reg);
+  wire                cand_ok = cand_valid_reg && pend_reg[cand_entry_reg] &&
+      !mask_reg[cand_entry_reg] && entry_send_ok[cand_entry_reg];
   assign pend_take = irq_slot && !doe_pend_reg && cand_ok;
   wire                new_take = irq_slot && !doe_pend_reg && !cand_ok && !msg_wait &&
       s_msix_valid;
-
-  function sendable_now(input [ENTRY_W-1:0] entry);
-    begin
-      sendable_now = pend_reg[entry] && !mask_reg[entry] && entry_send_ok[entry];
-    end
-  endfunction
 
   assign s_msix_ready = irq_slot && !doe_pend_reg && !cand_ok && !msg_wait;
   assign mx_req_ready = host_take;

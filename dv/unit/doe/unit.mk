@@ -31,3 +31,12 @@ lint-doe:
 	@$(SLANG) -I$(RTL_DIR) --top spk_doe $(DOE_RTL) -q --error-limit 50
 
 UNIT_TESTS += test-doe
+
+# Structural lint of the unit alone by the synthesis tool
+.PHONY: elab-doe
+elab-doe:
+	@mkdir -p $(DOE_BUILD)
+	@printf '%s\n' +incdir+$(RTL_DIR) $(DOE_RTL) > $(DOE_BUILD)/unit.f
+	@$(call elab_cmd,spk_doe,$(DOE_BUILD)/unit.f,$(DOE_BUILD)/elab.log) || \
+	  (cat $(DOE_BUILD)/elab.log; exit 1)
+	@echo "elab spk_doe: no latch, loop, undriven or multiply driven net"

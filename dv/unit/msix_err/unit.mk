@@ -19,6 +19,7 @@ test-msix-err:
 	  def=""; [ $$b = small ] && def="+define+SPK_SMALL"; \
 	  mkdir -p $(MSIX_BUILD)/$$b; \
 	  $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j 2 --x-initial unique \
+	    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --output-split 20000 \
 	    -I$(RTL_DIR) $$def --top-module tb_msix_err -Mdir $(MSIX_BUILD)/obj_$$b -o sim \
 	    $(MSIX_SRC) > $(MSIX_BUILD)/build_$$b.log 2>&1 || \
 	    { grep -E '%Error' $(MSIX_BUILD)/build_$$b.log; exit 1; }; \
@@ -39,3 +40,12 @@ lint-msix-err:
 	done
 
 UNIT_TESTS += test-msix-err
+
+# Structural lint of the unit alone by the synthesis tool
+.PHONY: elab-msix-err
+elab-msix-err:
+	@mkdir -p $(MSIX_BUILD)
+	@printf '%s\n' +incdir+$(RTL_DIR) $(MSIX_RTL) > $(MSIX_BUILD)/unit.f
+	@$(call elab_cmd,spk_msix_err,$(MSIX_BUILD)/unit.f,$(MSIX_BUILD)/elab.log) || \
+	  (cat $(MSIX_BUILD)/elab.log; exit 1)
+	@echo "elab spk_msix_err: no latch, loop, undriven or multiply driven net"
