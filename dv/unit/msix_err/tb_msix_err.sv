@@ -900,6 +900,58 @@ module tb_msix_err;
   endtask
 
   // --------------------------------------------------------------------------
+  // Resets in mid-traffic
+  // --------------------------------------------------------------------------
+  // A reset discards the TLPs in flight and masks every vector, so the
+  // requests taken after it only pend. The burst keeps its request offered
+  // through the reset, which checks the first cycle after it.
+  task automatic reset_in_traffic(input bit full, input string what);
+    random_ready = 1;
+    fork
+      burst(count / 4, 0);
+      begin
+        tick(count / 16);
+        if (full) rst = 1;
+        else link_reset = 1;
+        tick(3);
+        for (int f = 0; f < FUNC_N; f++) model_reset_func(f);
+        exp_mwr.delete();
+        got_mwr.delete();
+        post_hdr_q.delete();
+        post_data_q.delete();
+        cpl_q.delete();
+        cpl_data_q.delete();
+        rst = 0;
+        link_reset = 0;
+      end
+    join
+    random_ready = 0;
+    mx_p_tx_ready = 1;
+    mx_p_tx_data_ready = 1;
+    mx_cpl_tx_ready = 1;
+    mx_cpl_tx_data_ready = 1;
+    wait_idle();
+    match_mwr(1, {what, ": requests after the reset only pend"});
+    for (int f = 0; f < FUNC_N; f += 5) begin
+      read_check(f, pba_addr(f), 1, 4'hF, 4'h0, {32'd0, pba_dw(f)}, 0, {what, ": PBA"});
+      read_check(f, table_addr(f, 1, 3), 1, 4'hF, 4'h0, 1, 0, {what, ": vector masked"});
+    end
+  endtask
+
+  task automatic test_reset();
+    enable_all();
+    for (int f = 0; f < FUNC_N; f++) for (int v = 0; v < vec_n(f); v++) program_entry(f, v, 0);
+    tick(5);
+    reset_in_traffic(0, "link reset");
+    check(n_pended > 0, "requests pended after link reset");
+    for (int f = 0; f < FUNC_N; f++) for (int v = 0; v < vec_n(f); v++) program_entry(f, v, 0);
+    model_flush_pending();
+    wait_idle();
+    match_mwr(0, "pending after link reset sent on unmask");
+    reset_in_traffic(1, "rst");
+  endtask
+
+  // --------------------------------------------------------------------------
   // AER reference model (specification sections 8.5 and 13.3 to 13.4)
   // --------------------------------------------------------------------------
   bit [31:0] a_status[FUNC_N];
@@ -1228,6 +1280,7 @@ module tb_msix_err;
       "mask": test_mask();
       "burst": test_burst();
       "random": test_random();
+      "reset": test_reset();
       "aer": test_aer();
       default: check(0, {"unknown mode ", mode});
     endcase

@@ -11,7 +11,7 @@ MSIX_RTL   := $(RTL_DIR)/spk_msix_err.v \
 MSIX_SRC   := $(MSIX_DIR)/tb_msix_err.sv \
               dv/checkers/spk_msix_err_chk.sv \
               $(MSIX_RTL)
-MSIX_MODES := table mask burst aer random
+MSIX_MODES := table mask burst aer random reset
 
 .PHONY: test-msix-err lint-msix-err
 test-msix-err:
