@@ -56,21 +56,21 @@ module spk_doe (
   localparam [31:0] DOE_HEADER = 32'h0001002E;
   localparam [31:0] DOE_CAP = 32'h00000001;
 
-  reg  [CNT_W-1:0] wr_count_reg;
-  reg  [     17:0] obj_len_reg;
-  reg              busy_reg;
-  reg              error_reg;
-  reg              ready_reg;
-  reg              int_status_reg;
-  reg              int_en_reg;
-  reg              req_ready_reg;
-  reg  [CNT_W-1:0] req_len_reg;
-  reg  [CNT_W-1:0] req_ptr_reg;
-  reg  [CNT_W-1:0] rsp_ptr_reg;
-  reg  [CNT_W-1:0] rsp_len_reg;
-  reg  [CNT_W-1:0] rd_len_reg;
-  reg  [CNT_W-1:0] rd_ptr_reg;
-  reg              aborted_reg;
+  reg [CNT_W-1:0] wr_count_reg;
+  reg [17:0] obj_len_reg;
+  reg busy_reg;
+  reg error_reg;
+  reg ready_reg;
+  reg int_status_reg;
+  reg int_en_reg;
+  reg req_ready_reg;
+  reg [CNT_W-1:0] req_len_reg;
+  reg [CNT_W-1:0] req_ptr_reg;
+  reg [CNT_W-1:0] rsp_ptr_reg;
+  reg [CNT_W-1:0] rsp_len_reg;
+  reg [CNT_W-1:0] rd_len_reg;
+  reg [CNT_W-1:0] rd_ptr_reg;
+  reg aborted_reg;
 
   // --------------------------------------------------------------------------
   // Host access decode
@@ -86,8 +86,7 @@ module spk_doe (
 
   // Mailbox write outcome
   wire mb_write_bad = mb_write && !error_reg && (busy_reg || ready_reg);
-  wire mb_write_full = mb_write && !error_reg && !busy_reg && !ready_reg &&
-      wr_count_reg == MB_FULL;
+  wire mb_write_full = mb_write && !error_reg && !busy_reg && !ready_reg && wr_count_reg == MB_FULL;
   wire mb_store = mb_write && !error_reg && !busy_reg && !ready_reg && wr_count_reg != MB_FULL;
 
   // Go outcome, where a length field of zero means 2^18 DW and never matches
@@ -110,8 +109,7 @@ module spk_doe (
   wire rsp_len_wr = fw_wr && doe_fw_addr == F_RSP_LEN;
   wire req_read = doe_fw_valid && !doe_fw_write && doe_fw_addr == F_REQ_DATA &&
       req_ready_reg && req_ptr_reg < req_len_reg;
-  wire rsp_store = fw_wr && doe_fw_addr == F_RSP_DATA && req_ready_reg &&
-      rsp_ptr_reg != MB_FULL;
+  wire rsp_store = fw_wr && doe_fw_addr == F_RSP_DATA && req_ready_reg && rsp_ptr_reg != MB_FULL;
   wire [CNT_W-1:0] send_len = (rsp_len_reg > MB_FULL) ? MB_FULL : rsp_len_reg;
   wire send_data = send && send_len != {CNT_W{1'b0}};
 
@@ -272,11 +270,19 @@ module spk_doe (
     endcase
     case (doe_fw_addr)
       F_STATUS:
-      fw_value = {5'd0, req_ready_reg ? req_len_reg : {CNT_W{1'b0}}, 11'd0, aborted_reg,
-                  error_reg, ready_reg, busy_reg, req_ready_reg};
+      fw_value = {
+        5'd0,
+        req_ready_reg ? req_len_reg : {CNT_W{1'b0}},
+        11'd0,
+        aborted_reg,
+        error_reg,
+        ready_reg,
+        busy_reg,
+        req_ready_reg
+      };
       F_RSP_LEN: fw_value = {21'd0, rsp_len_reg};
-      F_PTR:     fw_value = {5'd0, rsp_ptr_reg, 5'd0, req_ptr_reg};
-      default:   fw_value = 32'd0;
+      F_PTR: fw_value = {5'd0, rsp_ptr_reg, 5'd0, req_ptr_reg};
+      default: fw_value = 32'd0;
     endcase
   end
 

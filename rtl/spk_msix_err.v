@@ -118,7 +118,7 @@ module spk_msix_err #(
     else vf_en_reg <= cfg_vf_en;
   end
 
-  wire vf_reset_all = vf_en_reg && !cfg_vf_en;
+  wire              vf_reset_all = vf_en_reg && !cfg_vf_en;
 
   // --------------------------------------------------------------------------
   // Table and interrupts

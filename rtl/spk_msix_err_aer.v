@@ -13,7 +13,7 @@ module spk_msix_err_aer #(
     input wire link_reset,
 
     // error events
-    input wire [      EVT_N-1:0] evt_valid,
+    input wire [       EVT_N-1:0] evt_valid,
     input wire [EVT_N*FUNC_W-1:0] evt_func,
     input wire [     EVT_N*4-1:0] evt_code,
     input wire [   EVT_N*128-1:0] evt_hdr,
@@ -147,12 +147,12 @@ module spk_msix_err_aer #(
   end
 
   // Lane decode
-  reg [EVT_N-1:0] ev_aer;
+  reg [  EVT_N-1:0] ev_aer;
   reg [EVT_N*3-1:0] ev_k;
 
   always @* begin
     for (l = 0; l < EVT_N; l = l + 1) begin
-      ev_aer[l]       = ev_valid_reg[l];
+      ev_aer[l]    = ev_valid_reg[l];
       ev_k[l*3+:3] = K_UNSUP;
       case (ev_code_reg[l*4+:4])
         EVT_UR: ev_k[l*3+:3] = K_UNSUP;
@@ -170,20 +170,21 @@ module spk_msix_err_aer #(
   // --------------------------------------------------------------------------
   // Registers of every function
   // --------------------------------------------------------------------------
-  reg [   BIT_N-1:0] status_reg [0:FUNC_N-1];
-  reg [   BIT_N-1:0] mask_reg   [0:FUNC_N-1];
-  reg [   BIT_N-1:0] sev_reg    [0:FUNC_N-1];
-  reg [         2:0] fep_reg    [0:FUNC_N-1];
-  reg [    FUNC_N-1:0] fep_set_reg;
-  reg [       127:0] log_reg    [0:FUNC_N-1];
-  reg [    FUNC_N-1:0] pend_nf_reg;
-  reg [    FUNC_N-1:0] pend_fat_reg;
+  reg [BIT_N-1:0] status_reg[0:FUNC_N-1];
+  reg [BIT_N-1:0] mask_reg[0:FUNC_N-1];
+  reg [BIT_N-1:0] sev_reg[0:FUNC_N-1];
+  reg [2:0] fep_reg[0:FUNC_N-1];
+  reg [FUNC_N-1:0] fep_set_reg;
+  reg [127:0] log_reg[0:FUNC_N-1];
+  reg [FUNC_N-1:0] pend_nf_reg;
+  reg [FUNC_N-1:0] pend_fat_reg;
   reg [FUNC_N*5-1:0] pci_reg;
   reg [FUNC_N*3-1:0] devsta_reg;
 
   // Configuration write decode
-  wire [31:0] cfg_mask_be = {{8{aer_cfg_be[3]}}, {8{aer_cfg_be[2]}}, {8{aer_cfg_be[1]}},
-                             {8{aer_cfg_be[0]}}};
+  wire [31:0] cfg_mask_be = {
+    {8{aer_cfg_be[3]}}, {8{aer_cfg_be[2]}}, {8{aer_cfg_be[1]}}, {8{aer_cfg_be[0]}}
+  };
   wire [BIT_N-1:0] cfg_bits = pack(aer_cfg_data & cfg_mask_be);
   wire [BIT_N-1:0] cfg_keep = pack(~cfg_mask_be);
   wire cfg_wr = aer_cfg_valid && aer_cfg_write;
@@ -197,25 +198,25 @@ module spk_msix_err_aer #(
   reg [BIT_N-1:0] status_next[0:FUNC_N-1];
   reg [BIT_N-1:0] status_cleared;
   reg [BIT_N-1:0] hit_bits;
-  reg             first_found;
-  reg [      2:0] first_k;
-  reg [    127:0] first_hdr;
-  reg             want_nf;
-  reg             want_fat;
-  reg             set_se;
-  reg [      4:0] pci_set;
-  reg [      2:0] devsta_set;
-  reg             fatal;
-  reg             class_en;
-  reg [      2:0] k;
+  reg first_found;
+  reg [2:0] first_k;
+  reg [127:0] first_hdr;
+  reg want_nf;
+  reg want_fat;
+  reg set_se;
+  reg [4:0] pci_set;
+  reg [2:0] devsta_set;
+  reg fatal;
+  reg class_en;
+  reg [2:0] k;
   reg [FUNC_N-1:0] log_take;
-  reg [      2:0] log_k[0:FUNC_N-1];
-  reg [    127:0] log_hdr[0:FUNC_N-1];
+  reg [2:0] log_k[0:FUNC_N-1];
+  reg [127:0] log_hdr[0:FUNC_N-1];
   reg [FUNC_N-1:0] nf_set;
   reg [FUNC_N-1:0] fat_set;
   reg [FUNC_N*5-1:0] pci_next;
   reg [FUNC_N*3-1:0] devsta_next;
-  reg             is_reset;
+  reg is_reset;
 
   always @* begin
     for (f = 0; f < FUNC_N; f = f + 1) begin
@@ -240,7 +241,7 @@ module spk_msix_err_aer #(
         if (ev_valid_reg[l] && ev_func_reg[l*FUNC_W+:FUNC_W] == f[FUNC_W-1:0]) begin
           if (ev_aer[l]) begin
             hit_bits[k] = 1'b1;
-            devsta_set[fatal ? D_FED : D_NFED] = 1'b1;
+            devsta_set[fatal?D_FED : D_NFED] = 1'b1;
             if (k == K_UNSUP) devsta_set[D_URD] = 1'b1;
             if (!mask_reg[f][k]) begin
               first_found = 1'b1;
@@ -265,15 +266,14 @@ module spk_msix_err_aer #(
       if (set_se) pci_set[P_SIG_SE] = 1'b1;
 
       status_next[f] = status_cleared | hit_bits;
-      log_take[f]    = first_found && !(fep_set_reg[f] && status_cleared[fep_reg[f]]);
-      log_k[f]       = first_k;
-      log_hdr[f]     = first_hdr;
-      nf_set[f]      = want_nf;
-      fat_set[f]     = want_fat;
+      log_take[f] = first_found && !(fep_set_reg[f] && status_cleared[fep_reg[f]]);
+      log_k[f] = first_k;
+      log_hdr[f] = first_hdr;
+      nf_set[f] = want_nf;
+      fat_set[f] = want_fat;
 
       // Status bits, with a set winning over a clear in the same cycle
-      is_reset = (func_reset_valid && func_reset_func == f[FUNC_W-1:0]) ||
-          (vf_reset_all && f != 0);
+      is_reset = (func_reset_valid && func_reset_func == f[FUNC_W-1:0]) || (vf_reset_all && f != 0);
       pci_next[f*5+:5] = pci_reg[f*5+:5];
       devsta_next[f*3+:3] = devsta_reg[f*3+:3];
       if (sta_clr_valid && sta_clr_func == f[FUNC_W-1:0]) begin
@@ -343,8 +343,7 @@ module spk_msix_err_aer #(
       pci_reg      <= pci_next;
       devsta_reg   <= devsta_next;
       pend_nf_reg  <= ((pend_nf_reg & ~msg_clear_nf) | nf_set) & ~if_fence & ~func_reset_vec;
-      pend_fat_reg <= ((pend_fat_reg & ~msg_clear_fat) | fat_set) & ~if_fence &
-          ~func_reset_vec;
+      pend_fat_reg <= ((pend_fat_reg & ~msg_clear_fat) | fat_set) & ~if_fence & ~func_reset_vec;
       aer_evt      <= |ev_aer;
     end
   end
@@ -356,10 +355,10 @@ module spk_msix_err_aer #(
   // Message select
   // --------------------------------------------------------------------------
   // The lowest function with a pending message is loaded, fatal first.
-  reg              next_found;
-  reg              next_fatal;
-  reg [FUNC_W-1:0] next_func;
-  wire             load = next_found && (!msg_valid || msg_ready);
+  reg               next_found;
+  reg               next_fatal;
+  reg  [FUNC_W-1:0] next_func;
+  wire              load = next_found && (!msg_valid || msg_ready);
 
   always @* begin
     next_found = 1'b0;

@@ -64,16 +64,16 @@ module spk_msix_err_post #(
   // A message is taken only in a cycle with no interrupt issue and no
   // interrupt push, and issues count against the room until they land here,
   // so the FIFO never overflows.
-  reg  [ENT_W-1:0] fifo_reg [0:POST_N-1];
-  reg  [PTR_W-1:0] wr_ptr_reg;
-  reg  [PTR_W-1:0] rd_ptr_reg;
-  reg  [POST_W-1:0] count_reg;
-  wire             msg_push = msg_valid && post_room && !irq_issue && !irq_push_valid;
-  wire             push = irq_push_valid || msg_push;
+  reg [ENT_W-1:0] fifo_reg[0:POST_N-1];
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [POST_W-1:0] count_reg;
+  wire msg_push = msg_valid && post_room && !irq_issue && !irq_push_valid;
+  wire push = irq_push_valid || msg_push;
   wire [ENT_W-1:0] push_entry = irq_push_valid ?
       {1'b0, 1'b0, irq_push_func, irq_push_addr, irq_push_data} :
       {1'b1, msg_fatal, {FUNC_W{1'b0}}, 62'd0, 32'd0};
-  wire             pop;
+  wire pop;
 
   assign msg_ready  = msg_push;
   assign post_count = count_reg;
@@ -95,17 +95,18 @@ module spk_msix_err_post #(
   // Header build
   // --------------------------------------------------------------------------
   wire [ENT_W-1:0] head = fifo_reg[rd_ptr_reg];
-  wire             head_msg = head[ENT_W-1];
-  wire             head_fatal = head[ENT_W-2];
+  wire head_msg = head[ENT_W-1];
+  wire head_fatal = head[ENT_W-2];
   wire [FUNC_W-1:0] head_func = head[94+:FUNC_W];
   wire [63:2] head_addr = head[93:32];
   wire [31:0] head_data = head[31:0];
   wire head_h4 = head_addr[63:32] != 32'd0;
 
-  wire [ 7:0] mwr_type = {head_h4 ? `SPK_FMT_4DW_DATA : `SPK_FMT_3DW_DATA, `SPK_TYPE_MEM};
+  wire [7:0] mwr_type = {head_h4 ? `SPK_FMT_4DW_DATA : `SPK_FMT_3DW_DATA, `SPK_TYPE_MEM};
   wire [31:0] addr_hi = {head_addr[39:32], head_addr[47:40], head_addr[55:48], head_addr[63:56]};
-  wire [31:0] addr_lo = {head_addr[7:2], 2'b00, head_addr[15:8], head_addr[23:16],
-                         head_addr[31:24]};
+  wire [31:0] addr_lo = {
+    head_addr[7:2], 2'b00, head_addr[15:8], head_addr[23:16], head_addr[31:24]
+  };
   wire [31:0] mwr_dw0 = {8'd1, 8'd0, 8'd0, mwr_type};
   wire [31:0] mwr_dw1 = {8'h0F, 8'd0, {(8 - FUNC_W) {1'b0}}, head_func, cfg_bus};
   wire [127:0] mwr_hdr = head_h4 ? {addr_lo, addr_hi, mwr_dw1, mwr_dw0} :
@@ -117,19 +118,19 @@ module spk_msix_err_post #(
   // --------------------------------------------------------------------------
   // Output header and payload
   // --------------------------------------------------------------------------
-  reg              out_valid_reg;
+  reg out_valid_reg;
   reg [FUNC_W-1:0] out_func_reg;
-  reg [     127:0] out_hdr_reg;
-  reg              out_h4_reg;
-  reg              out_msg_reg;
-  reg [      31:0] data_reg[0:DATA_N-1];
-  reg [       1:0] data_wr_reg;
-  reg [       1:0] data_rd_reg;
-  reg [       2:0] data_count_reg;
-  wire             out_free = !out_valid_reg || mx_p_tx_ready;
-  wire             data_room = data_count_reg != DATA_FULL;
-  wire             data_pop = data_count_reg != 3'd0 && mx_p_tx_data_ready;
-  wire             data_push;
+  reg [127:0] out_hdr_reg;
+  reg out_h4_reg;
+  reg out_msg_reg;
+  reg [31:0] data_reg[0:DATA_N-1];
+  reg [1:0] data_wr_reg;
+  reg [1:0] data_rd_reg;
+  reg [2:0] data_count_reg;
+  wire out_free = !out_valid_reg || mx_p_tx_ready;
+  wire data_room = data_count_reg != DATA_FULL;
+  wire data_pop = data_count_reg != 3'd0 && mx_p_tx_data_ready;
+  wire data_push;
 
   assign pop       = count_reg != {POST_W{1'b0}} && out_free && (head_msg || data_room);
   assign data_push = pop && !head_msg;
@@ -169,7 +170,7 @@ module spk_msix_err_post #(
   // Quiescence
   // --------------------------------------------------------------------------
   reg [FUNC_N-1:0] busy;
-  reg [PTR_W-1:0] slot;
+  reg [ PTR_W-1:0] slot;
 
   always @* begin
     busy = {FUNC_N{1'b0}};

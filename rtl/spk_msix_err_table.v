@@ -4,11 +4,11 @@
 `include "spk_defs.vh"
 
 module spk_msix_err_table #(
-    parameter DATA_W   = `SPK_DATA_W,
-    parameter FUNC_N   = `SPK_FUNC_N,
-    parameter FUNC_W   = `SPK_FUNC_W,
-    parameter POST_N   = 4,
-    parameter POST_W   = 3
+    parameter DATA_W = `SPK_DATA_W,
+    parameter FUNC_N = `SPK_FUNC_N,
+    parameter FUNC_W = `SPK_FUNC_W,
+    parameter POST_N = 4,
+    parameter POST_W = 3
 ) (
     input wire clk,
     input wire rst,
@@ -61,10 +61,10 @@ module spk_msix_err_table #(
     output wire              post_room,
 
     // oversized table access, logged as a completer abort
-    output reg               abort_evt_valid,
-    output reg  [FUNC_W-1:0] abort_evt_func,
-    output reg               abort_evt_write,
-    output reg  [     127:0] abort_evt_hdr,
+    output reg              abort_evt_valid,
+    output reg [FUNC_W-1:0] abort_evt_func,
+    output reg              abort_evt_write,
+    output reg [     127:0] abort_evt_hdr,
 
     // function state
     input wire [       7:0] cfg_bus,
@@ -115,8 +115,8 @@ module spk_msix_err_table #(
   // --------------------------------------------------------------------------
   // Function state
   // --------------------------------------------------------------------------
-  reg  [ FUNC_N-1:0] func_exists;
-  wire [ FUNC_N-1:0] func_send_ok;
+  reg  [FUNC_N-1:0] func_exists;
+  wire [FUNC_N-1:0] func_send_ok;
 
   always @* begin
     for (i = 0; i < FUNC_N; i = i + 1) begin
@@ -129,16 +129,16 @@ module spk_msix_err_table #(
   // --------------------------------------------------------------------------
   // Mask and pending flops
   // --------------------------------------------------------------------------
-  reg  [ENTRY_N-1:0] mask_reg;
-  reg  [ENTRY_N-1:0] pend_reg;
-  reg  [ENTRY_N-1:0] entry_send_ok;
-  reg  [ENTRY_N-1:0] entry_reset;
+  reg [ENTRY_N-1:0] mask_reg;
+  reg [ENTRY_N-1:0] pend_reg;
+  reg [ENTRY_N-1:0] entry_send_ok;
+  reg [ENTRY_N-1:0] entry_reset;
 
   always @* begin
     for (i = 0; i < ENTRY_N; i = i + 1) begin
       entry_send_ok[i] = func_send_ok[func_of(i)];
-      entry_reset[i]   = (func_reset_valid && func_reset_func == func_of(i)) ||
-                         (vf_reset_all && i >= PF_VEC);
+      entry_reset[i] = (func_reset_valid && func_reset_func == func_of(i)) ||
+          (vf_reset_all && i >= PF_VEC);
     end
   end
 
@@ -197,25 +197,24 @@ module spk_msix_err_table #(
   // One request uses the table per cycle: a host access first, then the DOE
   // vector, a pending message, and a new request. The posted FIFO room counts
   // the two interrupt writes still in the pipeline.
-  reg                 s1_valid_reg;
-  reg                 s1_host_reg;
-  reg                 s1_send_reg;
-  reg                 doe_pend_reg;
-  wire                cpl_busy;
-  wire                live = !rst && !link_reset;
+  reg s1_valid_reg;
+  reg s1_host_reg;
+  reg s1_send_reg;
+  reg doe_pend_reg;
+  wire cpl_busy;
+  wire live = !rst && !link_reset;
   wire [POST_W:0] reserved = {1'b0, post_count} + {{POST_W{1'b0}}, s1_send_reg} +
       {{POST_W{1'b0}}, irq_push_valid};
   assign post_room = reserved < POST_LIMIT;
 
   wire                host_take = live && mx_req_valid &&
       (mx_req_write || (!cpl_busy && !(s1_valid_reg && s1_host_reg)));
-  wire                irq_slot = live && !host_take && post_room;
-  wire                doe_take = irq_slot && doe_pend_reg;
+  wire irq_slot = live && !host_take && post_room;
+  wire doe_take = irq_slot && doe_pend_reg;
   wire                cand_ok = cand_valid_reg && pend_reg[cand_entry_reg] &&
       !mask_reg[cand_entry_reg] && entry_send_ok[cand_entry_reg];
   assign pend_take = irq_slot && !doe_pend_reg && cand_ok;
-  wire                new_take = irq_slot && !doe_pend_reg && !cand_ok && !msg_wait &&
-      s_msix_valid;
+  wire new_take = irq_slot && !doe_pend_reg && !cand_ok && !msg_wait && s_msix_valid;
 
   assign s_msix_ready = irq_slot && !doe_pend_reg && !cand_ok && !msg_wait;
   assign mx_req_ready = host_take;
@@ -225,44 +224,42 @@ module spk_msix_err_table #(
   // New request decision
   // --------------------------------------------------------------------------
   wire [FUNC_W-1:0] req_func = s_msix_func[FUNC_W-1:0];
-  wire              req_func_ok = ({8'd0, s_msix_func} < FUNC_LIMIT) && func_exists[req_func];
+  wire req_func_ok = ({8'd0, s_msix_func} < FUNC_LIMIT) && func_exists[req_func];
   wire              req_vec_ok = (req_func == {FUNC_W{1'b0}}) ? (s_msix_vector < 8'(PF_VEC)) :
       (s_msix_vector < 8'(VF_VEC));
   wire [ENTRY_W-1:0] req_entry = entry_of(req_func, s_msix_vector[4:0]);
-  wire              req_drop = !req_func_ok || !req_vec_ok || if_fence[req_func] ||
-      !cfg_msix_en[req_func];
+  wire req_drop = !req_func_ok || !req_vec_ok || if_fence[req_func] || !cfg_msix_en[req_func];
   wire              req_hold = pend_reg[req_entry] || mask_reg[req_entry] ||
       cfg_msix_mask[req_func] || !cfg_bm_en[req_func];
-  wire              new_send = new_take && !req_drop && !req_hold;
+  wire new_send = new_take && !req_drop && !req_hold;
 
   // The DOE vector follows the rules of a new request on PF vector 0
   wire doe_drop = if_fence[0] || !cfg_msix_en[0];
   wire doe_hold = pend_reg[0] || mask_reg[0] || cfg_msix_mask[0] || !cfg_bm_en[0];
   wire doe_send = doe_take && !doe_drop && !doe_hold;
   wire doe_set_pend = doe_take && !doe_drop && doe_hold;
-  wire              new_pend = new_take && !req_drop && req_hold;
+  wire new_pend = new_take && !req_drop && req_hold;
 
   // --------------------------------------------------------------------------
   // Host request decode
   // --------------------------------------------------------------------------
-  wire              host_pf = mx_req_func == {FUNC_W{1'b0}};
-  wire              host_pba = host_pf ? mx_req_addr[15] : mx_req_addr[12];
-  wire [       4:0] host_vector = host_pf ? mx_req_addr[8:4] : {2'b00, mx_req_addr[6:4]};
+  wire host_pf = mx_req_func == {FUNC_W{1'b0}};
+  wire host_pba = host_pf ? mx_req_addr[15] : mx_req_addr[12];
+  wire [4:0] host_vector = host_pf ? mx_req_addr[8:4] : {2'b00, mx_req_addr[6:4]};
   wire [ENTRY_W-1:0] host_entry = entry_of(mx_req_func, host_vector);
-  wire              host_size_ok = (mx_req_len_dw == 11'd1) ||
-      (mx_req_len_dw == 11'd2 && !mx_req_addr[2]);
-  wire              host_two = mx_req_len_dw == 11'd2;
-  wire              host_wr = host_take && mx_req_write && host_size_ok && !host_pba;
-  wire [       1:0] dw0_sel = mx_req_addr[3:2];
-  wire              dw0_full = mx_req_fbe == 4'hF;
-  wire              dw1_full = mx_req_lbe == 4'hF;
+  wire host_size_ok = (mx_req_len_dw == 11'd1) || (mx_req_len_dw == 11'd2 && !mx_req_addr[2]);
+  wire host_two = mx_req_len_dw == 11'd2;
+  wire host_wr = host_take && mx_req_write && host_size_ok && !host_pba;
+  wire [1:0] dw0_sel = mx_req_addr[3:2];
+  wire dw0_full = mx_req_fbe == 4'hF;
+  wire dw1_full = mx_req_lbe == 4'hF;
 
   // DW n of the entry written by this request
-  reg  [       3:0] wr_dw;
-  reg  [      31:2] wr_val0;
-  reg  [      31:0] wr_val1;
-  reg  [      31:0] wr_val2;
-  reg               wr_mask;
+  reg [3:0] wr_dw;
+  reg [31:2] wr_val0;
+  reg [31:0] wr_val1;
+  reg [31:0] wr_val2;
+  reg wr_mask;
 
   always @* begin
     wr_dw   = 4'd0;
@@ -290,14 +287,14 @@ module spk_msix_err_table #(
   // --------------------------------------------------------------------------
   // Table RAMs
   // --------------------------------------------------------------------------
-  wire               irq_read = doe_take || pend_take || new_send;
+  wire irq_read = doe_take || pend_take || new_send;
   wire [ENTRY_W-1:0] irq_entry = doe_take ? {ENTRY_W{1'b0}} :
       pend_take ? cand_entry_reg : req_entry;
-  wire               host_rd = host_take && !mx_req_write && host_size_ok && !host_pba;
+  wire host_rd = host_take && !mx_req_write && host_size_ok && !host_pba;
   wire [ENTRY_W-1:0] ram_addr = host_take ? host_entry : irq_entry;
-  wire [      31:2] ram_lo;
-  wire [      31:0] ram_hi;
-  wire [      31:0] ram_data;
+  wire [31:2] ram_lo;
+  wire [31:0] ram_hi;
+  wire [31:0] ram_data;
 
   spk_ram_sp #(
       .WIDTH(30),
@@ -380,23 +377,23 @@ module spk_msix_err_table #(
   // --------------------------------------------------------------------------
   // Stage 1: RAM read
   // --------------------------------------------------------------------------
-  reg  [FUNC_W-1:0] s1_func_reg;
-  reg               s1_mask_reg;
-  reg  [      31:0] s1_pba_reg;
-  reg               s1_pba_sel_reg;
-  reg               s1_abort_reg;
-  reg  [       1:0] s1_dw_reg;
-  reg               s1_two_reg;
-  reg  [      19:2] s1_addr_reg;
-  reg  [      10:0] s1_len_reg;
-  reg  [       3:0] s1_fbe_reg;
-  reg  [       3:0] s1_lbe_reg;
-  reg  [      15:0] s1_reqid_reg;
-  reg  [       7:0] s1_tag_reg;
-  reg  [       2:0] s1_attr_reg;
-  reg  [       2:0] s1_tc_reg;
-  reg               s1_write_reg;
-  reg  [      31:0] pba_value;
+  reg [FUNC_W-1:0] s1_func_reg;
+  reg              s1_mask_reg;
+  reg [      31:0] s1_pba_reg;
+  reg              s1_pba_sel_reg;
+  reg              s1_abort_reg;
+  reg [       1:0] s1_dw_reg;
+  reg              s1_two_reg;
+  reg [      19:2] s1_addr_reg;
+  reg [      10:0] s1_len_reg;
+  reg [       3:0] s1_fbe_reg;
+  reg [       3:0] s1_lbe_reg;
+  reg [      15:0] s1_reqid_reg;
+  reg [       7:0] s1_tag_reg;
+  reg [       2:0] s1_attr_reg;
+  reg [       2:0] s1_tc_reg;
+  reg              s1_write_reg;
+  reg [      31:0] pba_value;
 
   always @* begin
     pba_value = 32'd0;
@@ -421,21 +418,21 @@ module spk_msix_err_table #(
     end
     s1_func_reg    <= host_take ? mx_req_func : doe_take ? {FUNC_W{1'b0}} :
         pend_take ? cand_func_reg : req_func;
-    s1_mask_reg    <= mask_reg[host_entry];
-    s1_pba_reg     <= pba_value;
+    s1_mask_reg <= mask_reg[host_entry];
+    s1_pba_reg <= pba_value;
     s1_pba_sel_reg <= host_pba;
-    s1_abort_reg   <= !host_size_ok;
-    s1_dw_reg      <= dw0_sel;
-    s1_two_reg     <= host_two;
-    s1_addr_reg    <= mx_req_addr;
-    s1_len_reg     <= mx_req_len_dw;
-    s1_fbe_reg     <= mx_req_fbe;
-    s1_lbe_reg     <= mx_req_lbe;
-    s1_reqid_reg   <= mx_req_reqid;
-    s1_tag_reg     <= mx_req_tag;
-    s1_attr_reg    <= mx_req_attr;
-    s1_tc_reg      <= mx_req_tc;
-    s1_write_reg   <= mx_req_write;
+    s1_abort_reg <= !host_size_ok;
+    s1_dw_reg <= dw0_sel;
+    s1_two_reg <= host_two;
+    s1_addr_reg <= mx_req_addr;
+    s1_len_reg <= mx_req_len_dw;
+    s1_fbe_reg <= mx_req_fbe;
+    s1_lbe_reg <= mx_req_lbe;
+    s1_reqid_reg <= mx_req_reqid;
+    s1_tag_reg <= mx_req_tag;
+    s1_attr_reg <= mx_req_attr;
+    s1_tc_reg <= mx_req_tc;
+    s1_write_reg <= mx_req_write;
   end
 
   // --------------------------------------------------------------------------
@@ -472,10 +469,8 @@ module spk_msix_err_table #(
   // Byte count and lower address from the enables
   wire [1:0] first_skip = s1_fbe_reg[0] ? 2'd0 : s1_fbe_reg[1] ? 2'd1 :
       s1_fbe_reg[2] ? 2'd2 : s1_fbe_reg[3] ? 2'd3 : 2'd0;
-  wire [1:0] first_top = s1_fbe_reg[3] ? 2'd3 : s1_fbe_reg[2] ? 2'd2 :
-      s1_fbe_reg[1] ? 2'd1 : 2'd0;
-  wire [1:0] last_top = s1_lbe_reg[3] ? 2'd3 : s1_lbe_reg[2] ? 2'd2 :
-      s1_lbe_reg[1] ? 2'd1 : 2'd0;
+  wire [1:0] first_top = s1_fbe_reg[3] ? 2'd3 : s1_fbe_reg[2] ? 2'd2 : s1_fbe_reg[1] ? 2'd1 : 2'd0;
+  wire [1:0] last_top = s1_lbe_reg[3] ? 2'd3 : s1_lbe_reg[2] ? 2'd2 : s1_lbe_reg[1] ? 2'd1 : 2'd0;
   wire [12:0] one_dw_bytes = (s1_fbe_reg == 4'd0) ? 13'd1 :
       ({11'd0, first_top} - {11'd0, first_skip} + 13'd1);
   wire [12:0] many_dw_bytes = {s1_len_reg[10:0], 2'b00} - {11'd0, first_skip} -
@@ -484,9 +479,9 @@ module spk_msix_err_table #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [12:0] byte_count = (s1_len_reg == 11'd1) ? one_dw_bytes : many_dw_bytes;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 6:0] lower_addr = {s1_addr_reg[6:2], first_skip};
-  wire [ 2:0] cpl_status = s1_abort_reg ? `SPK_CPL_CA : `SPK_CPL_SC;
-  wire [ 1:0] cpl_len = s1_abort_reg ? 2'd0 : s1_two_reg ? 2'd2 : 2'd1;
+  wire [6:0] lower_addr = {s1_addr_reg[6:2], first_skip};
+  wire [2:0] cpl_status = s1_abort_reg ? `SPK_CPL_CA : `SPK_CPL_SC;
+  wire [1:0] cpl_len = s1_abort_reg ? 2'd0 : s1_two_reg ? 2'd2 : 2'd1;
   wire [15:0] completer_id = {cfg_bus, {(8 - FUNC_W) {1'b0}}, s1_func_reg};
   wire [127:0] cpl_hdr;
 
@@ -533,7 +528,7 @@ module spk_msix_err_table #(
     end
   end
 
-  assign cpl_busy = cpl_hdr_pend_reg || cpl_data_pend_reg;
+  assign cpl_busy             = cpl_hdr_pend_reg || cpl_data_pend_reg;
 
   assign mx_cpl_tx_valid      = cpl_hdr_pend_reg;
   assign mx_cpl_tx_func       = cpl_func_reg;
@@ -548,7 +543,7 @@ module spk_msix_err_table #(
   // Oversized access event
   // --------------------------------------------------------------------------
   // Header of the request in wire byte order, for the header log
-  wire [7:0] req_fmt_type = s1_write_reg ? {3'b010, `SPK_TYPE_MEM} : {3'b000, `SPK_TYPE_MEM};
+  wire [ 7:0] req_fmt_type = s1_write_reg ? {3'b010, `SPK_TYPE_MEM} : {3'b000, `SPK_TYPE_MEM};
   wire [31:0] req_addr = {12'd0, s1_addr_reg, 2'b00};
 
   always @(posedge clk) begin
@@ -557,12 +552,24 @@ module spk_msix_err_table #(
     end else begin
       abort_evt_valid <= s1_valid_reg && s1_host_reg && s1_abort_reg;
     end
-    abort_evt_func  <= s1_func_reg;
+    abort_evt_func <= s1_func_reg;
     abort_evt_write <= s1_write_reg;
-    abort_evt_hdr  <= {32'd0, req_addr[7:0], req_addr[15:8], req_addr[23:16], req_addr[31:24],
-                       s1_lbe_reg, s1_fbe_reg, s1_tag_reg, s1_reqid_reg[7:0], s1_reqid_reg[15:8],
-                       s1_len_reg[7:0], {2'b00, s1_attr_reg[1:0], 2'b00, s1_len_reg[9:8]},
-                       {1'b0, s1_tc_reg, 1'b0, s1_attr_reg[2], 2'b00}, req_fmt_type};
+    abort_evt_hdr <= {
+      32'd0,
+      req_addr[7:0],
+      req_addr[15:8],
+      req_addr[23:16],
+      req_addr[31:24],
+      s1_lbe_reg,
+      s1_fbe_reg,
+      s1_tag_reg,
+      s1_reqid_reg[7:0],
+      s1_reqid_reg[15:8],
+      s1_len_reg[7:0],
+      {2'b00, s1_attr_reg[1:0], 2'b00, s1_len_reg[9:8]},
+      {1'b0, s1_tc_reg, 1'b0, s1_attr_reg[2], 2'b00},
+      req_fmt_type
+    };
   end
 
   // --------------------------------------------------------------------------

@@ -45,14 +45,20 @@ module spk_msix_err_chk #(
   a_post_hold :
   assert property (@(posedge clk) disable iff (rst || link_reset)
                    mx_p_tx_valid && !mx_p_tx_ready |=>
-                   mx_p_tx_valid && $stable(mx_p_tx_hdr) && $stable(mx_p_tx_func));
+                   mx_p_tx_valid && $stable(
+      mx_p_tx_hdr
+  ) && $stable(
+      mx_p_tx_func
+  ));
   a_post_data_hold :
   assert property (@(posedge clk) disable iff (rst || link_reset)
                    mx_p_tx_data_valid && !mx_p_tx_data_ready |=> mx_p_tx_data_valid);
   a_cpl_hold :
   assert property (@(posedge clk) disable iff (rst || link_reset)
                    mx_cpl_tx_valid && !mx_cpl_tx_ready |=>
-                   mx_cpl_tx_valid && $stable(mx_cpl_tx_hdr));
+                   mx_cpl_tx_valid && $stable(
+      mx_cpl_tx_hdr
+  ));
   a_cpl_data_hold :
   assert property (@(posedge clk) disable iff (rst || link_reset)
                    mx_cpl_tx_data_valid && !mx_cpl_tx_data_ready |=> mx_cpl_tx_data_valid);
@@ -70,7 +76,9 @@ module spk_msix_err_chk #(
   // A waiting message keeps its class
   a_msg_hold :
   assert property (@(posedge clk) disable iff (rst || link_reset)
-                   msg_valid && !msg_ready |=> msg_valid && $stable(msg_fatal));
+                   msg_valid && !msg_ready |=> msg_valid && $stable(
+      msg_fatal
+  ));
 
   // Capability reads answer two cycles later
   a_aer_done :
@@ -80,7 +88,11 @@ module spk_msix_err_chk #(
   a_req_hold :
   assume property (@(posedge clk) disable iff (rst || link_reset)
                    s_msix_valid && !s_msix_ready |=>
-                   s_msix_valid && $stable(s_msix_func) && $stable(s_msix_vector));
+                   s_msix_valid && $stable(
+      s_msix_func
+  ) && $stable(
+      s_msix_vector
+  ));
 
 endmodule
 

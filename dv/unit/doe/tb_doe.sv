@@ -200,12 +200,19 @@ module tb_doe;
     bit [31:0] v;
     host_rd(R_STATUS, v);
     check(v == {m_ready, 28'd0, m_error, m_int_status, m_busy}, $sformatf(
-          "%s: host status %h, expected busy %0d int %0d error %0d ready %0d", what, v, m_busy,
-          m_int_status, m_error, m_ready));
+          "%s: host status %h, expected busy %0d int %0d error %0d ready %0d",
+          what,
+          v,
+          m_busy,
+          m_int_status,
+          m_error,
+          m_ready
+          ));
     fw_rd(F_STATUS, v);
-    check(v == {5'd0, m_req_ready ? 11'(m_req_len) : 11'd0, 11'd0, m_aborted, m_error, m_ready,
+    check(
+        v == {5'd0, m_req_ready ? 11'(m_req_len) : 11'd0, 11'd0, m_aborted, m_error, m_ready,
                 m_busy, m_req_ready},
-          $sformatf("%s: firmware status %h", what, v));
+        $sformatf("%s: firmware status %h", what, v));
   endtask
 
   // --------------------------------------------------------------------------
@@ -275,7 +282,8 @@ module tb_doe;
       m_req_ready = 0;
       if (len != 0) begin
         m_ready = 1;
-        if (!m_int_status && m_int_en) check(n_irq == count_before + 1, "MSI-X request on response");
+        if (!m_int_status && m_int_en)
+          check(n_irq == count_before + 1, "MSI-X request on response");
         m_int_status = 1;
       end
     end
@@ -539,10 +547,10 @@ module tb_doe;
     tick(2);
     model_clear();
     case (mode)
-      "basic": test_basic();
+      "basic":  test_basic();
       "errors": test_errors();
-      "abort": test_abort();
-      default: check(0, {"unknown mode ", mode});
+      "abort":  test_abort();
+      default:  check(0, {"unknown mode ", mode});
     endcase
     $display("%s: %0d MSI-X requests, %0d firmware events", mode, n_irq, n_fw_evt);
     $display("RESULT: %s %0d passed, %0d failed", test_name, passed, failed);

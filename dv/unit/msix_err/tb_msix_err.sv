@@ -323,8 +323,8 @@ module tb_msix_err;
       if (mx_p_tx_data_valid && mx_p_tx_data_ready) post_data_q.push_back(mx_p_tx_data[31:0]);
     end
     if (random_ready) begin
-      mx_p_tx_ready      <= ($urandom_range(0, 3) != 0);
-      mx_p_tx_data_ready <= ($urandom_range(0, 3) != 0);
+      mx_p_tx_ready        <= ($urandom_range(0, 3) != 0);
+      mx_p_tx_data_ready   <= ($urandom_range(0, 3) != 0);
       mx_cpl_tx_ready      <= ($urandom_range(0, 2) != 0);
       mx_cpl_tx_data_ready <= ($urandom_range(0, 2) != 0);
     end
@@ -354,13 +354,21 @@ module tb_msix_err;
         m.f = h.f;
         m.data = post_data_q.pop_front();
         check(b0 == (h.h4 ? 8'h60 : 8'h40), $sformatf("MWr format %02x", b0));
-        check(h.len == 1 && hbyte(h.hdr, 3) == 1 && hbyte(h.hdr, 2) == 0 &&
-              hbyte(h.hdr, 1) == 0, "MWr length 1, TC and Attr zero");
+        check(h.len == 1 && hbyte(h.hdr, 3) == 1 && hbyte(h.hdr, 2) == 0 && hbyte(h.hdr, 1) == 0,
+              "MWr length 1, TC and Attr zero");
         check(hbyte(h.hdr, 7) == 8'h0F && hbyte(h.hdr, 6) == 0, "MWr enables and tag");
         check(hbyte(h.hdr, 4) == BUS && hbyte(h.hdr, 5) == h.f, "MWr requester ID");
         if (h.h4) begin
-          m.addr = {hbyte(h.hdr, 8), hbyte(h.hdr, 9), hbyte(h.hdr, 10), hbyte(h.hdr, 11),
-                    hbyte(h.hdr, 12), hbyte(h.hdr, 13), hbyte(h.hdr, 14), hbyte(h.hdr, 15)};
+          m.addr = {
+            hbyte(h.hdr, 8),
+            hbyte(h.hdr, 9),
+            hbyte(h.hdr, 10),
+            hbyte(h.hdr, 11),
+            hbyte(h.hdr, 12),
+            hbyte(h.hdr, 13),
+            hbyte(h.hdr, 14),
+            hbyte(h.hdr, 15)
+          };
           check(m.addr[63:32] != 0, "4 DW header only above 4 GiB");
         end else begin
           m.addr = {32'd0, hbyte(h.hdr, 8), hbyte(h.hdr, 9), hbyte(h.hdr, 10), hbyte(h.hdr, 11)};
@@ -379,15 +387,24 @@ module tb_msix_err;
     if (ordered) begin
       for (int i = 0; i < got_mwr.size() && i < exp_mwr.size(); i++) begin
         check(got_mwr[i] == exp_mwr[i], $sformatf(
-              "%s: MWr %0d f%0d %h %h, expected f%0d %h %h", what, i, got_mwr[i].f,
-              got_mwr[i].addr, got_mwr[i].data, exp_mwr[i].f, exp_mwr[i].addr, exp_mwr[i].data));
+              "%s: MWr %0d f%0d %h %h, expected f%0d %h %h",
+              what,
+              i,
+              got_mwr[i].f,
+              got_mwr[i].addr,
+              got_mwr[i].data,
+              exp_mwr[i].f,
+              exp_mwr[i].addr,
+              exp_mwr[i].data
+              ));
       end
     end else begin
       foreach (got_mwr[i]) begin
         int hit = -1;
         foreach (exp_mwr[j]) if (hit < 0 && exp_mwr[j] == got_mwr[i]) hit = j;
-        check(hit >= 0, $sformatf("%s: unexpected MWr f%0d %h %h", what, got_mwr[i].f,
-                                  got_mwr[i].addr, got_mwr[i].data));
+        check(hit >= 0, $sformatf(
+              "%s: unexpected MWr f%0d %h %h", what, got_mwr[i].f, got_mwr[i].addr, got_mwr[i].data
+              ));
         if (hit >= 0) exp_mwr.delete(hit);
       end
     end
@@ -460,37 +477,46 @@ module tb_msix_err;
                                             bit [15:0] reqid, bit [7:0] tag, bit [2:0] attr,
                                             bit [2:0] tc, bit [19:2] addr);
     bit [127:0] h = 0;
-    h[7:0]    = write ? 8'h40 : 8'h00;
-    h[15:8]   = {1'b0, tc, 1'b0, attr[2], 2'b00};
-    h[23:16]  = {2'b00, attr[1:0], 2'b00, 2'(len >> 8)};
-    h[31:24]  = 8'(len);
-    h[39:32]  = reqid[15:8];
-    h[47:40]  = reqid[7:0];
-    h[55:48]  = tag;
-    h[63:56]  = {lbe, fbe};
-    h[71:64]  = 8'd0;
-    h[79:72]  = {4'd0, addr[19:16]};
-    h[87:80]  = addr[15:8];
-    h[95:88]  = {addr[7:2], 2'b00};
+    h[7:0]   = write ? 8'h40 : 8'h00;
+    h[15:8]  = {1'b0, tc, 1'b0, attr[2], 2'b00};
+    h[23:16] = {2'b00, attr[1:0], 2'b00, 2'(len >> 8)};
+    h[31:24] = 8'(len);
+    h[39:32] = reqid[15:8];
+    h[47:40] = reqid[7:0];
+    h[55:48] = tag;
+    h[63:56] = {lbe, fbe};
+    h[71:64] = 8'd0;
+    h[79:72] = {4'd0, addr[19:16]};
+    h[87:80] = addr[15:8];
+    h[95:88] = {addr[7:2], 2'b00};
     return h;
   endfunction
 
   task automatic host_req(input bit write, input int f, input bit [19:2] addr, input int len,
                           input bit [3:0] fbe, input bit [3:0] lbe, input bit [63:0] data);
-    mx_req_valid  = 1;
-    mx_req_write  = write;
-    mx_req_func   = f;
-    mx_req_addr   = addr;
+    mx_req_valid = 1;
+    mx_req_write = write;
+    mx_req_func = f;
+    mx_req_addr = addr;
     mx_req_len_dw = len;
-    mx_req_fbe    = fbe;
-    mx_req_lbe    = lbe;
-    mx_req_data   = data;
-    mx_req_reqid  = 16'h0100 | 16'(tag_next);
-    mx_req_tag    = tag_next;
-    mx_req_attr   = 3'(tag_next);
-    mx_req_tc     = 3'(tag_next >> 3);
-    last_hdr = req_header(write, len, fbe, lbe, 16'h0100 | 16'(tag_next), 8'(tag_next),
-                          3'(tag_next), 3'(tag_next >> 3), addr);
+    mx_req_fbe = fbe;
+    mx_req_lbe = lbe;
+    mx_req_data = data;
+    mx_req_reqid = 16'h0100 | 16'(tag_next);
+    mx_req_tag = tag_next;
+    mx_req_attr = 3'(tag_next);
+    mx_req_tc = 3'(tag_next >> 3);
+    last_hdr = req_header(
+        write,
+        len,
+        fbe,
+        lbe,
+        16'h0100 | 16'(tag_next),
+        8'(tag_next),
+        3'(tag_next),
+        3'(tag_next >> 3),
+        addr
+    );
     wait_handshake(0);
     mx_req_valid = 0;
     tag_next = (tag_next + 1) & 255;
@@ -568,23 +594,23 @@ module tb_msix_err;
     end
     c = cpl_q.pop_front();
     check(c.f == f, {what, ": completion function"});
-    check(hbyte(c.hdr, 0) == (abort ? 8'h0A : 8'h4A), $sformatf("%s: format %02x", what, hbyte(
-          c.hdr, 0)));
+    check(hbyte(c.hdr, 0) == (abort ? 8'h0A : 8'h4A), $sformatf(
+          "%s: format %02x", what, hbyte(c.hdr, 0)));
     check(hbyte(c.hdr, 4) == BUS && hbyte(c.hdr, 5) == f, {what, ": completer ID"});
-    check(hbyte(c.hdr, 8) == 8'h01 && hbyte(c.hdr, 9) == 8'(tag) && hbyte(c.hdr, 10) == 8'(tag),
-          {what, ": requester ID and tag"});
-    check(hbyte(c.hdr, 6)[7:5] == (abort ? 3'b100 : 3'b000), {what, ": status"});
-    check(hbyte(c.hdr, 1)[6:4] == 3'(tag >> 3) && hbyte(c.hdr, 1)[2] == tag[2] &&
-          hbyte(c.hdr, 2)[5:4] == tag[1:0], {what, ": TC and Attr"});
+    check(hbyte(c.hdr, 8) == 8'h01 && hbyte(c.hdr, 9) == 8'(tag) && hbyte(c.hdr, 10) == 8'(tag), {
+          what, ": requester ID and tag"});
+    check(hbyte(c.hdr, 6) [7:5] == (abort ? 3'b100 : 3'b000), {what, ": status"});
+    check(hbyte(c.hdr, 1) [6:4] == 3'(tag >> 3) && hbyte(c.hdr, 1) [2] == tag[2] && hbyte(c.hdr, 2
+          ) [5:4] == tag[1:0], {what, ": TC and Attr"});
     // byte count and lower address from the enables
     skip = fbe[0] ? 0 : fbe[1] ? 1 : fbe[2] ? 2 : fbe[3] ? 3 : 0;
-    top = fbe[3] ? 3 : fbe[2] ? 2 : fbe[1] ? 1 : 0;
+    top  = fbe[3] ? 3 : fbe[2] ? 2 : fbe[1] ? 1 : 0;
     ltop = lbe[3] ? 3 : lbe[2] ? 2 : lbe[1] ? 1 : 0;
     if (len == 1) bc = (fbe == 0) ? 1 : top - skip + 1;
     else bc = 4 * len - skip - (3 - ltop);
-    check({hbyte(c.hdr, 6)[3:0], hbyte(c.hdr, 7)} == 12'(bc), $sformatf(
-          "%s: byte count %0d", what, {hbyte(c.hdr, 6)[3:0], hbyte(c.hdr, 7)}));
-    check(hbyte(c.hdr, 11)[6:0] == {addr[6:2], 2'(skip)}, {what, ": lower address"});
+    check({hbyte(c.hdr, 6) [3:0], hbyte(c.hdr, 7)} == 12'(bc), $sformatf(
+          "%s: byte count %0d", what, {hbyte(c.hdr, 6) [3:0], hbyte(c.hdr, 7)}));
+    check(hbyte(c.hdr, 11) [6:0] == {addr[6:2], 2'(skip)}, {what, ": lower address"});
     if (abort) begin
       check(c.len == 0 && hbyte(c.hdr, 3) == 0, {what, ": no payload"});
       return;
@@ -658,10 +684,10 @@ module tb_msix_err;
           read_check(f, table_addr(f, v, dw), 1, 4'hF, 4'h0, {32'd0, entry_dw(f, v, dw)}, 0,
                      $sformatf("DW read f%0d v%0d dw%0d", f, v, dw));
         end
-        read_check(f, table_addr(f, v, 0), 2, 4'hF, 4'hF, {entry_dw(f, v, 1), entry_dw(f, v, 0)},
-                   0, $sformatf("QW read f%0d v%0d low", f, v));
-        read_check(f, table_addr(f, v, 2), 2, 4'hF, 4'hF, {entry_dw(f, v, 3), entry_dw(f, v, 2)},
-                   0, $sformatf("QW read f%0d v%0d high", f, v));
+        read_check(f, table_addr(f, v, 0), 2, 4'hF, 4'hF, {entry_dw(f, v, 1), entry_dw(f, v, 0)}, 0,
+                   $sformatf("QW read f%0d v%0d low", f, v));
+        read_check(f, table_addr(f, v, 2), 2, 4'hF, 4'hF, {entry_dw(f, v, 3), entry_dw(f, v, 2)}, 0,
+                   $sformatf("QW read f%0d v%0d high", f, v));
       end
     end
 
@@ -842,8 +868,8 @@ module tb_msix_err;
     count_stalls = 1;
     burst(count, 0);
     count_stalls = 0;
-    check(stall_cycles == 0, $sformatf("full-rate burst stalled %0d of %0d cycles", stall_cycles,
-                                       burst_cycles));
+    check(stall_cycles == 0, $sformatf(
+          "full-rate burst stalled %0d of %0d cycles", stall_cycles, burst_cycles));
     wait_idle();
     match_mwr(1, "full-rate burst");
     check(n_sent > count / 2, $sformatf("burst sent %0d", n_sent));
@@ -873,7 +899,9 @@ module tb_msix_err;
       repeat (6) begin
         int f = $urandom_range(0, FUNC_N - 1);
         int v = $urandom_range(0, vec_n(f) - 1);
-        case ($urandom_range(0, 4))
+        case ($urandom_range(
+            0, 4
+        ))
           0: write_dw(f, v, 3, {31'd0, 1'($urandom_range(0, 1))});
           1: cfg_msix_mask[f] = 1'($urandom_range(0, 1));
           2: cfg_bm_en[f] = $urandom_range(0, 3) != 0;
@@ -1009,7 +1037,7 @@ module tb_msix_err;
     fatal = a_sev[f][b];
     held = a_fep_set[f] && a_status[f][a_fep[f]];
     a_status[f][b] = 1;
-    a_devsta[f][fatal ? 1 : 0] = 1;
+    a_devsta[f][fatal?1 : 0] = 1;
     if (b == 20) a_devsta[f][2] = 1;
     if (a_mask[f][b]) return;
     if (!held) begin
@@ -1084,27 +1112,32 @@ module tb_msix_err;
     aer_read(f, 4, v);
     check(v == 0, {what, ": correctable status zero"});
     aer_read(f, 6, v);
-    check(v == (a_fep_set[f] ? a_fep[f] : 0), $sformatf("%s: first error %0d, expected %0d",
-                                                         what, v, a_fep[f]));
+    check(v == (a_fep_set[f] ? a_fep[f] : 0), $sformatf(
+          "%s: first error %0d, expected %0d", what, v, a_fep[f]));
     for (int k = 0; k < 4; k++) begin
       aer_read(f, 7 + k, v);
-      check(v == log_dw(a_log[f], k), $sformatf("%s: header log DW%0d %h, expected %h", what, k,
-                                                 v, log_dw(a_log[f], k)));
+      check(v == log_dw(a_log[f], k), $sformatf(
+            "%s: header log DW%0d %h, expected %h", what, k, v, log_dw(a_log[f], k)));
     end
     aer_read(f, 12, v);
     check(v == 0, {what, ": offset 0x30 zero"});
-    check(err_pci_status[f*5+:5] == a_pci[f], $sformatf("%s: PCI status %b, expected %b", what,
-                                                         err_pci_status[f*5+:5], a_pci[f]));
-    check(err_devsta[f*3+:3] == a_devsta[f], $sformatf("%s: DEVSTA %b, expected %b", what,
-                                                        err_devsta[f*3+:3], a_devsta[f]));
+    check(err_pci_status[f*5+:5] == a_pci[f], $sformatf(
+          "%s: PCI status %b, expected %b", what, err_pci_status[f*5+:5], a_pci[f]));
+    check(err_devsta[f*3+:3] == a_devsta[f], $sformatf(
+          "%s: DEVSTA %b, expected %b", what, err_devsta[f*3+:3], a_devsta[f]));
   endtask
 
   task automatic msg_check(string what);
     wait_idle(20);
     drain_post();
     check(n_msg_nf == exp_nf && n_msg_fat == exp_fat, $sformatf(
-          "%s: messages %0d non-fatal %0d fatal, expected %0d %0d", what, n_msg_nf, n_msg_fat,
-          exp_nf, exp_fat));
+          "%s: messages %0d non-fatal %0d fatal, expected %0d %0d",
+          what,
+          n_msg_nf,
+          n_msg_fat,
+          exp_nf,
+          exp_fat
+          ));
   endtask
 
   function automatic bit [127:0] rand_hdr();
@@ -1113,8 +1146,18 @@ module tb_msix_err;
 
   task automatic test_aer();
     int vf = (FUNC_N > 2) ? 2 : 1;
-    int codes[$] = '{EVT_UR, EVT_CA_SENT, EVT_UNX_CPL, EVT_MALF, EVT_POISON, EVT_TIMEOUT,
-                     EVT_IDE, EVT_MMIO_WR, EVT_RX_UR, EVT_RX_CA};
+    int codes[$] = '{
+        EVT_UR,
+        EVT_CA_SENT,
+        EVT_UNX_CPL,
+        EVT_MALF,
+        EVT_POISON,
+        EVT_TIMEOUT,
+        EVT_IDE,
+        EVT_MMIO_WR,
+        EVT_RX_UR,
+        EVT_RX_CA
+    };
     aer_model_reset();
     enable_all();
     aer_check(0, "after reset");
