@@ -1,0 +1,42 @@
+# ============================================================================
+# unit.mk : DOE mailbox unit test
+# ============================================================================
+DOE_DIR   := dv/unit/doe
+DOE_BUILD := $(BUILD_DIR)/doe
+DOE_RTL   := $(RTL_DIR)/spk_doe.v \
+             $(RTL_DIR)/spk_ram_sp.v
+DOE_SRC   := $(DOE_DIR)/tb_doe.sv \
+             dv/checkers/spk_doe_chk.sv \
+             $(DOE_RTL)
+DOE_MODES := basic errors abort
+
+.PHONY: test-doe lint-doe
+test-doe:
+	@set -e; mkdir -p $(DOE_BUILD)/run; \
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j 2 --x-initial unique \
+	  -I$(RTL_DIR) --top-module tb_doe -Mdir $(DOE_BUILD)/obj -o sim \
+	  $(DOE_SRC) > $(DOE_BUILD)/build.log 2>&1 || \
+	  { grep -E '%Error' $(DOE_BUILD)/build.log; exit 1; }; \
+	seed=1; for m in $(DOE_MODES); do \
+	  $(DOE_BUILD)/obj/sim +mode=$$m +name=doe_$$m \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $(DOE_BUILD)/run/$$m.log 2>&1 || \
+	    { tail -n 30 $(DOE_BUILD)/run/$$m.log; exit 1; }; \
+	  grep -E '^RESULT' $(DOE_BUILD)/run/$$m.log; \
+	  seed=$$((seed + 1)); \
+	done
+
+# The unit alone. It has no build parameter, so one pass covers both builds.
+lint-doe:
+	@$(VERILATOR) --lint-only -Wall -I$(RTL_DIR) --top-module spk_doe $(DOE_RTL)
+	@$(SLANG) -I$(RTL_DIR) --top spk_doe $(DOE_RTL) -q --error-limit 50
+
+UNIT_TESTS += test-doe
+
+# Structural lint of the unit alone by the synthesis tool
+.PHONY: elab-doe
+elab-doe:
+	@mkdir -p $(DOE_BUILD)
+	@printf '%s\n' +incdir+$(RTL_DIR) $(DOE_RTL) > $(DOE_BUILD)/unit.f
+	@$(call elab_cmd,spk_doe,$(DOE_BUILD)/unit.f,$(DOE_BUILD)/elab.log) || \
+	  (cat $(DOE_BUILD)/elab.log; exit 1)
+	@echo "elab spk_doe: no latch, loop, undriven or multiply driven net"
