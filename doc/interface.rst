@@ -355,13 +355,10 @@ The conditions that raise ``scrub_req`` are given in section 6.3.
 2.9 MSI-X request
 -----------------
 
-The accelerator raises an interrupt of function ``s_msix_func`` on vector
-``s_msix_vector`` with a valid and ready handshake. While ``s_msix_valid`` is
-high and ``s_msix_ready`` is low, the request is held unchanged. A request
-that is taken is never lost. ``s_msix_ready`` is high in every cycle in which
-the transmit posted queue has room for the message, and low during ``rst``
-and ``link_reset``, so a burst is taken at one request per cycle when the
-queue is not full. The outcome of a request is given in section 13.2.
+The MSI-X unit of section 13 is not yet connected to this port. Until it is,
+``s_msix_ready`` is held low
+and no interrupt request is taken. A request offered on this port waits
+indefinitely, so the accelerator must not depend on it.
 
 2.10 APB and interrupt
 ----------------------
@@ -557,8 +554,8 @@ PCI_INTERRUPT_LINE (0x3C)         RW, no effect              0
 PCI_INTERRUPT_PIN (0x3D)          0 (no INTx)                0
 ================================  =========================  =========================
 
-The error bits of PCI_STATUS and PCI_EXP_DEVSTA are set as section 13.4
-gives. The VF BAR is in
+The error bits of PCI_STATUS and PCI_EXP_DEVSTA are set by the error logging
+unit, which is not yet connected, so they read zero until it is. The VF BAR is in
 the PF's SR-IOV capability, and VF n responds at VF BAR0 + (n-1) x 64 KiB.
 
 4.3 Capabilities
@@ -630,9 +627,9 @@ PCI_MSIX_PBA        0x000F8000 (BIR 0)          0x0000F000 (BIR 0)
 MSI-X region        BAR0 0xF0000 to 0xFFFFF     BAR0 0xE000 to 0xFFFF
 ==================  ==========================  ==========================
 
-Memory requests to the table and PBA ranges of section 13.1 are served by
-the MSI-X unit and never reach the MMIO master. The rest of the MSI-X region
-is ordinary BAR0 space.
+The MSI-X region of BAR0 never reaches the MMIO master. The MSI-X unit that
+will serve it is not yet connected, so until then a read of the region gets UR
+and a write is dropped and logged, and no interrupt message is ever sent.
 
 4.6 Security capability
 -----------------------
@@ -683,24 +680,15 @@ The VF BAR aperture stays 64 KiB whatever the System Page Size. Clearing VF
 Enable, by a write or by a PF function-level reset, resets every VF as a
 function-level reset does (section 11.3).
 
-4.8 AER and DOE capabilities
-----------------------------
+4.8 Capabilities not connected
+------------------------------
 
-Every function has the AER capability at 0x100. The PF's extended chain is
-AER at 0x100, SR-IOV at 0x140 and DOE at 0x180, and a VF's chain is AER
-alone. The extended capabilities and their next pointers are listed below.
-
-==========  ==================================  ==========  ==========  =====
-Offset      Capability                          PF next     VF next     Size
-==========  ==================================  ==========  ==========  =====
-0x100       AER (PCI_EXT_CAP_ID_ERR), v2        0x140       0x000       0x40
-0x140       SR-IOV (PCI_EXT_CAP_ID_SRIOV), v1   0x180       absent      0x40
-0x180       DOE (PCI_EXT_CAP_ID_DOE), v1        0x000       absent      0x18
-==========  ==================================  ==========  ==========  =====
-
-The registers of AER are given in section 13.3 and those of DOE in section
-13.5. The SR-IOV registers of section 4.7 keep their offsets relative to the
-capability.
+The AER capability and the PF's DOE capability (two 4 KiB mailboxes) are
+built as units (section 13) but not yet connected to the configuration space.
+Until they are, the host sees neither of them in the extended chain, no error
+is logged in AER form, and no error message is sent. When they are connected,
+the PF's extended chain becomes AER at 0x100, SR-IOV at 0x140 and DOE at
+0x180, and a VF's chain becomes AER alone at 0x100.
 
 5 Register map
 ==============
@@ -729,7 +717,7 @@ Offset             Name               Access  Content
 0x0204             SNAP_DATA          RO      Selected snapshot word
 0x0400 + 4*s       STREAM_STATUS[s]   RO      Stream s, s below STREAM_N
 0x0800 + 4*f       IF_STATUS[f]       RO      Function f, f below FUNC_N
-0x1000 to 0x1FFF   DOE                        DOE mailbox registers, section 13.6
+0x1000 to 0x1FFF   DOE                none    Reserved for the DOE mailbox, not connected
 0x2000             DISCARD_COUNT      RO      Discard TLPs received
 =================  =================  ======  ===========================================
 
@@ -774,7 +762,7 @@ IRQ_ENABLE has the same bits as IRQ_STATUS.
 +                      +-----------+----------------------------------------------------------+
 |                      | [7]       | ``link_reset`` asserted                                  |
 +                      +-----------+----------------------------------------------------------+
-|                      | [8]       | DOE event, section 13.6                                  |
+|                      | [8]       | DOE event (not connected, reads 0)                       |
 +----------------------+-----------+----------------------------------------------------------+
 | CMD                  | [3:0]     | Opcode                                                   |
 +                      +-----------+----------------------------------------------------------+
@@ -1236,8 +1224,8 @@ It hits the PF when it falls in the PF's BAR0 and Memory Space Enable is set.
 It hits VF n when VF Enable and VF MSE are set and the index (address - VF
 BAR0) >> 16 is below NumVFs, with n = index + 1. A request that hits no
 function gets UR when non-posted, and is dropped and logged when posted. A
-request to the MSI-X table or PBA of a function is decided like any other
-and, when delivered, goes to the MSI-X unit (section 13.1).
+request in the MSI-X region of section 4.5 is treated the same way until the
+MSI-X unit exists.
 
 A request that hits function f is delivered or rejected by the state of f
 and the protection of the request (clear, or the stream named in its prefix),
@@ -1344,9 +1332,10 @@ Clear TLPs take the same buffers and keep their order with stream TLPs.
 8.5 Error logging
 -----------------
 
-Each error sets the AER bit listed below in the function that the TLP
-targets, or in the PF when no function is known. Logging, the status bits and
-the messages are given in section 13.4.
+The error logging unit is not yet connected. When it is, each error sets the AER
+bit listed below in the function that the TLP targets or the PF when no
+function is known. Until then errors are not logged, and the bits of
+PCI_STATUS and PCI_EXP_DEVSTA stay zero.
 
 ====================================================  ==========================
 Error                                                 AER status bit
@@ -1609,7 +1598,7 @@ Completion buffer, large                      64 KiB, 128 slots of 512 bytes
 Completion buffer, small                      16 KiB, 32 slots of 512 bytes
 MSI-X vectors                                 PF 32, VF 8
 BAR0                                          PF 1 MiB, VF 64 KiB
-DOE mailboxes                                 4 KiB write, 4 KiB read
+DOE mailboxes (not connected)                 4 KiB write, 4 KiB read
 ============================================  ==================================
 
 The receive release ends at the first AW, AR, or R beat of completion data.
@@ -1649,6 +1638,11 @@ is completion data, which is measured as well.
 
 13 MSI-X, error reporting and DOE
 =================================
+
+The MSI-X and error unit and the DOE unit are specified below as they are
+built and tested as units. They are not yet connected in the top level, so
+the ports, capabilities and registers of the block behave as sections 2.9,
+4.5, 4.8 and 8.5 give until they are.
 
 13.1 MSI-X table and PBA
 ------------------------
