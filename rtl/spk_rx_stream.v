@@ -280,6 +280,9 @@ module spk_rx_stream #(
   wire                    pw_valid;
   wire [        PA_W-1:0] pw_row;
   wire [      DATA_W-1:0] pw_data;
+  wire                    pw2_valid;
+  wire [        PA_W-1:0] pw2_row;
+  wire [      DATA_W-1:0] pw2_data;
   wire                    ph_push;
   wire [        PH_W-1:0] ph_data;
   wire                    np_push;
@@ -339,6 +342,9 @@ module spk_rx_stream #(
       .pw_valid          (pw_valid),
       .pw_row            (pw_row),
       .pw_data           (pw_data),
+      .pw2_valid         (pw2_valid),
+      .pw2_row           (pw2_row),
+      .pw2_data          (pw2_data),
       .cb_wr_valid       (cb_wr_valid),
       .cb_wr_row         (cb_wr_row),
       .cb_wr_data        (cb_wr_data),
@@ -449,18 +455,43 @@ module spk_rx_stream #(
     end
   end
 
-  spk_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(P_ROWS)
-  ) u_posted_data (
-      .clk    (clk),
-      .wr_en  (pw_valid),
-      .wr_addr(pw_row),
-      .wr_data(pw_data),
-      .rd_en  (p_rd_en),
-      .rd_addr(p_rd_row),
-      .rd_data(mq_p_data)
-  );
+  // Rows alternate between two banks by row parity, so the two rows written
+  // in one cycle, which are consecutive, never share a bank. P_ROWS is even.
+  localparam BANK_ROWS = P_ROWS / 2;
+  localparam BA_W = $clog2(BANK_ROWS);
+
+  wire [DATA_W-1:0] bank_rd_data[0:1];
+  reg               rd_bank_reg;
+
+  genvar k;
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_posted_bank
+      wire first_here = pw_valid && (pw_row[0] == k[0]);
+      wire second_here = pw2_valid && (pw2_row[0] == k[0]);
+      wire [PA_W-2:0] wr_row = second_here ? pw2_row[PA_W-1:1] : pw_row[PA_W-1:1];
+      wire [PA_W-2:0] rd_row = p_rd_row[PA_W-1:1];
+
+      spk_ram_1r1w #(
+          .WIDTH(DATA_W),
+          .DEPTH(BANK_ROWS)
+      ) u_posted_data (
+          .clk    (clk),
+          .wr_en  (first_here || second_here),
+          .wr_addr(wr_row[BA_W-1:0]),
+          .wr_data(second_here ? pw2_data : pw_data),
+          .rd_en  (p_rd_en && (p_rd_row[0] == k[0])),
+          .rd_addr(rd_row[BA_W-1:0]),
+          .rd_data(bank_rd_data[k])
+      );
+    end
+  endgenerate
+
+  // the data stays with the bank of the last read, as the RAMs hold theirs
+  always @(posedge clk) begin
+    if (p_rd_en) rd_bank_reg <= p_rd_row[0];
+  end
+
+  assign mq_p_data = bank_rd_data[rd_bank_reg];
 
   assign mq_p_valid = p_live && !p_hdr_done_reg;
   assign mq_p_func = ph_func;

@@ -865,8 +865,9 @@ module spk_rx_stream_in #(
         s1_cact_reg[e]   <= 1'b0;
       end
     end else begin
-      // bubble after a context that flushes two rows
-      s1_gap_reg <= beat_fire && ((ph_c0 && s1_ctwo_reg[0]) || (ph_c1 && s1_ctwo_reg[1]));
+      // bubble after a context that flushes two completion rows
+      s1_gap_reg <= beat_fire && ((ph_c0 && s1_ctwo_reg[0] && s1_crec_reg[0][R_CLS+:2] == CLS_CPL) ||
+          (ph_c1 && s1_ctwo_reg[1] && s1_crec_reg[1][R_CLS+:2] == CLS_CPL));
 
       if (msg_fire && !lk_fire) msg_ahead_reg <= msg_ahead_reg + 1'b1;
       if (!msg_fire && lk_fire) msg_ahead_reg <= msg_ahead_reg - 1'b1;

@@ -36,10 +36,14 @@ module spk_rx_stream_out #(
     input  wire [REC_W+132+8+$clog2(P_ROWS)-1:0] vq_head,
     input  wire                                  vq_empty,
 
-    // posted payload rows
+    // posted payload rows, the second row of a last beat and the first of
+    // the next beat
     output wire                      pw_valid,
     output wire [$clog2(P_ROWS)-1:0] pw_row,
     output wire [        DATA_W-1:0] pw_data,
+    output wire                      pw2_valid,
+    output wire [$clog2(P_ROWS)-1:0] pw2_row,
+    output wire [        DATA_W-1:0] pw2_data,
 
     // completion buffer rows
     output wire              cb_wr_valid,
@@ -216,37 +220,49 @@ module spk_rx_stream_out #(
 
   reg [DATA_W-1:0] pend_data_reg;
   reg [ROW_W-1:0] pend_row_reg;
+  reg [PA_W-1:0] pend_prow_reg;
   reg pend_cpl_reg;
 
-  // rows written before the second TLP's first row
+  // Posted rows are numbered as they are emitted, the second row of a beat
+  // with the first.
+  wire emit1_posted = emit1 && !st_cpl;
+  wire emit2_posted = emit2 && !st_cpl;
   wire [PA_W-1:0] ptr_after_one = p_next(pw_ptr_reg);
-  wire [PA_W-1:0] b_pstart = (emit1 && !st_cpl) ? ((emit2 && !st_cpl) ? p_next(ptr_after_one) :
-      ptr_after_one) : pw_ptr_reg;
+  wire [PA_W-1:0] ptr_after_emits = emit1_posted ?
+      (emit2_posted ? p_next(ptr_after_one) : ptr_after_one) : pw_ptr_reg;
+  wire [PA_W-1:0] b_pstart = ptr_after_emits;
 
+  // write slots: a beat's first row, and the second row one cycle later
   reg w_valid_reg;
   reg w_cpl_reg;
   reg [ROW_W-1:0] w_row_reg;
   reg [PA_W-1:0] w_prow_reg;
   reg [DATA_W-1:0] w_data_reg;
+  reg w2_valid_reg;
+  reg w2_cpl_reg;
+  reg [ROW_W-1:0] w2_row_reg;
+  reg [PA_W-1:0] w2_prow_reg;
+  reg [DATA_W-1:0] w2_data_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       w_valid_reg <= 1'b0;
+      w2_valid_reg <= 1'b0;
       pend_reg <= 1'b0;
       pend_ev_reg <= 1'b0;
       pw_ptr_reg <= {PA_W{1'b0}};
       cpl_reg <= 1'b0;
     end else begin
-      w_valid_reg <= emit1 || pend_reg;
+      w_valid_reg <= emit1;
+      w2_valid_reg <= pend_reg;
       pend_reg <= emit2;
-      pend_ev_reg <= ev && emit2;
-      if (emit1) begin
-        w_cpl_reg <= st_cpl;
-        if (!st_cpl) pw_ptr_reg <= p_next(pw_ptr_reg);
-      end else if (pend_reg) begin
-        w_cpl_reg <= pend_cpl_reg;
-        if (!pend_cpl_reg) pw_ptr_reg <= p_next(pw_ptr_reg);
-      end
+      // The verdict of a completion waits for its last row, which the
+      // completion buffer may read at once. Posted rows are read in order
+      // from the first, so their verdict need not wait.
+      pend_ev_reg <= ev && emit2 && st_cpl;
+      pw_ptr_reg <= ptr_after_emits;
+      if (emit1) w_cpl_reg <= st_cpl;
+      if (pend_reg) w2_cpl_reg <= pend_cpl_reg;
       if (st_b_en) cpl_reg <= se_head[S_B_CPL];
       else if (st_en) cpl_reg <= st_cpl;
     end
@@ -267,30 +283,39 @@ module spk_rx_stream_out #(
     if (emit2) begin
       pend_data_reg <= leftover;
       pend_row_reg <= row_now + 1'b1;
+      pend_prow_reg <= ptr_after_one;
       pend_cpl_reg <= st_cpl;
     end
     if (emit1) begin
       w_row_reg  <= row_now;
       w_prow_reg <= pw_ptr_reg;
       w_data_reg <= emit1_data;
-    end else if (pend_reg) begin
-      w_row_reg  <= pend_row_reg;
-      w_prow_reg <= pw_ptr_reg;
-      w_data_reg <= pend_data_reg;
+    end
+    if (pend_reg) begin
+      w2_row_reg  <= pend_row_reg;
+      w2_prow_reg <= pend_prow_reg;
+      w2_data_reg <= pend_data_reg;
     end
     pend_rec_reg <= ev_vq;
   end
 
   assign se_pop = beat;
+  // At most one completion row is written in a cycle, because the input
+  // stage leaves a bubble after a beat that ends a completion with two rows.
+  wire cb_second = w2_valid_reg && w2_cpl_reg;
   assign pw_valid = w_valid_reg && !w_cpl_reg;
   assign pw_row = w_prow_reg;
   assign pw_data = w_data_reg;
-  assign cb_wr_valid = w_valid_reg && w_cpl_reg;
-  assign cb_wr_row = w_row_reg;
-  assign cb_wr_data = w_data_reg;
+  assign pw2_valid = w2_valid_reg && !w2_cpl_reg;
+  assign pw2_row = w2_prow_reg;
+  assign pw2_data = w2_data_reg;
+  assign cb_wr_valid = (w_valid_reg && w_cpl_reg) || cb_second;
+  assign cb_wr_row = cb_second ? w2_row_reg : w_row_reg;
+  assign cb_wr_data = cb_second ? w2_data_reg : w_data_reg;
 
-  // a record whose last row is written next cycle goes to the queue then
-  assign vq_push = (ev && !emit2) || pend_ev_reg;
+  // a completion record whose last row is written next cycle goes to the
+  // queue then
+  assign vq_push = (ev && !(emit2 && st_cpl)) || pend_ev_reg;
   assign vq_data = pend_ev_reg ? pend_rec_reg : ev_vq;
 
   // --------------------------------------------------------------------------

@@ -46,6 +46,7 @@ module spk_rx_stream_chk #(
     input wire              ph_pop,
     input wire [       7:0] ph_rows,
     input wire              pw_valid,
+    input wire              pw2_valid,
     input wire              cv_valid,
     input wire              cv_ok,
     input wire              cv_fail,
@@ -59,7 +60,9 @@ module spk_rx_stream_chk #(
   reg [15:0] rows_used_reg;
   always @(posedge clk) begin
     if (rst) rows_used_reg <= 16'd0;
-    else rows_used_reg <= rows_used_reg + {15'd0, pw_valid} - (ph_pop ? {8'd0, ph_rows} : 16'd0);
+    else
+      rows_used_reg <= rows_used_reg + {15'd0, pw_valid} + {15'd0, pw2_valid} -
+          (ph_pop ? {8'd0, ph_rows} : 16'd0);
   end
 
   // handshakes hold until taken
@@ -141,7 +144,12 @@ module spk_rx_stream_out_chk (
     input wire np_push,
     input wire cv_ok,
     input wire gcm_out_beat_valid,
-    input wire pend_reg
+    input wire pend_reg,
+    input wire pend_cpl_reg,
+    input wire pw_valid,
+    input wire pw2_valid,
+    input wire [7:0] pw_row,
+    input wire [7:0] pw2_row
 );
 
   a_fail_no_posted :
@@ -154,9 +162,14 @@ module spk_rx_stream_out_chk (
   assert property (@(posedge clk) disable iff (rst)
                    vd_go && vd_msg && !(v_lk_ok && v_tag_ok) |=> !cv_ok);
 
-  // the input stage leaves a bubble after a beat that flushes two rows
+  // the input stage leaves a bubble after a beat that flushes two completion
+  // rows, and two posted rows of one cycle go to different banks
   a_second_row_slot :
-  assert property (@(posedge clk) disable iff (rst) pend_reg |-> !gcm_out_beat_valid);
+  assert property (@(posedge clk) disable iff (rst) pend_reg && pend_cpl_reg |->
+                   !gcm_out_beat_valid);
+  a_posted_banks :
+  assert property (@(posedge clk) disable iff (rst) pw_valid && pw2_valid |->
+                   pw_row[0] != pw2_row[0]);
 
 endmodule
 
@@ -334,6 +347,7 @@ bind spk_rx_stream spk_rx_stream_chk #(
     .ph_pop            (ph_pop),
     .ph_rows           (ph_rows),
     .pw_valid          (pw_valid),
+    .pw2_valid         (pw2_valid),
     .cv_valid          (cv_valid),
     .cv_ok             (cv_ok),
     .cv_fail           (cv_fail),
@@ -372,7 +386,12 @@ bind spk_rx_stream_out spk_rx_stream_out_chk u_spk_rx_stream_out_chk (
     .np_push           (np_push),
     .cv_ok             (cv_ok),
     .gcm_out_beat_valid(gcm_out_beat_valid),
-    .pend_reg          (pend_reg)
+    .pend_reg          (pend_reg),
+    .pend_cpl_reg      (pend_cpl_reg),
+    .pw_valid          (pw_valid),
+    .pw2_valid         (pw2_valid),
+    .pw_row            (pw_row[7:0]),
+    .pw2_row           (pw2_row[7:0])
 );
 
 bind spk_rx_stream_in spk_rx_stream_in_chk u_spk_rx_stream_in_chk (

@@ -1083,7 +1083,9 @@ module tb_rx_stream;
   int n_tag_wait = 0;
   int n_pad = 0;
   int n_head = 0;
+  int n_pair = 0;
   always @(posedge clk) begin
+    if (!rst && dut.pw_valid && dut.pw2_valid) n_pair++;
     if (!rst && dut.u_out.st_b_en) n_head++;
     if (!rst && dut.u_in.beat_fire && dut.u_in.s1_split_reg) n_split++;
     if (!rst && dut.u_out.pend_reg) n_two++;
@@ -1243,16 +1245,16 @@ module tb_rx_stream;
     $display("latency: %0d measured, posted max %0d, read max %0d, verdict max %0d (%s)",
              lat_count, lat_max_p, lat_max_n, lat_max_c, gcm_name);
     $display(
-        "paths: %0d split beats, %0d heads beside a tail, %0d two-row flushes, %0d cycles waiting for a tag, %0d pad beats, %0d parked counter writes",
-        n_split, n_head, n_two, n_tag_wait, n_pad, n_park);
+        "paths: %0d split beats, %0d heads beside a tail, %0d two-row flushes, %0d posted row pairs, %0d cycles waiting for a tag, %0d pad beats, %0d parked counter writes",
+        n_split, n_head, n_two, n_pair, n_tag_wait, n_pad, n_park);
     $display("rate: %0d beats taken in %0d cycles, %0d cycles with a beat refused, %0d idle beats",
              n_taken, last_taken - first_taken + 1, n_stall,
              last_taken - first_taken + 1 - n_taken);
     if (rate_check) check(n_stall == 0, $sformatf("%0d beats refused at full rate", n_stall));
     if (cover_paths == 2) check(n_pad > 0, "pad beats covered");
     if (cover_paths == 1) begin
-      check(n_two > 0 && n_tag_wait > 0 && (SEG_N == 1 || (n_split > 0 && n_head > 0)),
-            "paths covered");
+      check(n_two > 0 && n_tag_wait > 0 &&
+                (SEG_N == 1 || (n_split > 0 && n_head > 0 && n_pair > 0)), "paths covered");
       if (load_every > 0) check(n_park > 0, "parked counter write covered");
     end
     $display("RESULT: %s %0d passed, %0d failed", test_name, passed, failed);
