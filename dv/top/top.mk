@@ -9,17 +9,20 @@ TOP_MODEL    := $(abspath dv/model)
 TOP_TB_FILES := $(TOP_DIR)/spk_tb_pkg.sv $(TOP_DIR)/spk_tb_link.sv $(TOP_DIR)/spk_tb_mmio.sv \
                 $(TOP_DIR)/spk_tb_dma.sv $(TOP_DIR)/spk_tb_apb.sv $(TOP_DIR)/tb_spk_top.sv \
                 dv/checkers/spk_top_chk.sv
-TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_bridge.c
+TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_bridge.c \
+                $(TOP_DIR)/spk_tb_opt.mk
 
 PY_CFLAGS  := $(shell python3-config --includes)
 PY_LDFLAGS := $(shell python3-config --embed --ldflags)
 
-# C++ is compiled at -O0, because the large build takes over ten minutes at
-# the default level and the tests run long enough at -O0.
-TOP_VFLAGS := --binary --timing --assert -j 2 --x-initial unique --x-assign unique \
+# The optimisation levels are set per file in spk_tb_opt.mk, which the C++
+# build reads after Verilator's own makefile. Each generated file is compiled
+# on its own, so that the two build jobs share the large ones.
+TOP_VFLAGS := --binary --timing --assert -j 2 --output-groups 0 \
+              --x-initial unique --x-assign unique \
               -Wno-fatal -Wno-lint -Wno-style -Wno-WIDTH -Wno-UNOPTFLAT --top-module tb \
               -I$(TOP_DIR) -CFLAGS "$(PY_CFLAGS)" -LDFLAGS "$(PY_LDFLAGS)" \
-              -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+              -MAKEFLAGS "-f $(abspath $(TOP_DIR)/spk_tb_opt.mk)"
 
 TOP_RTL := $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh)
 
