@@ -704,6 +704,7 @@ task automatic run_test(input string name);
     "top-stream-small", "top-stream-sim": test_stream();
     "top-enum-sim": test_enum();
     "top-mmio-small": test_mmio_clear();
+    "top-perf-posted", "top-perf-cpl", "top-perf-mixed", "top-perf-events": run_perf(name);
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -617,6 +617,7 @@ module tb;
   endtask
 
   `include "spk_tb_tests.svh"
+  `include "spk_tb_perf.svh"
 
   initial begin
     void'(spk_py($sformatf("0 init %s %0d", BUILD, seed)));

@@ -9,8 +9,8 @@ TOP_MODEL    := $(abspath dv/model)
 TOP_TB_FILES := $(TOP_DIR)/spk_tb_pkg.sv $(TOP_DIR)/spk_tb_link.sv $(TOP_DIR)/spk_tb_mmio.sv \
                 $(TOP_DIR)/spk_tb_dma.sv $(TOP_DIR)/spk_tb_apb.sv $(TOP_DIR)/tb_spk_top.sv \
                 dv/checkers/spk_top_chk.sv
-TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_bridge.c \
-                $(TOP_DIR)/spk_tb_opt.mk
+TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_perf.svh \
+                $(TOP_DIR)/spk_tb_bridge.c $(TOP_DIR)/spk_tb_opt.mk
 
 PY_CFLAGS  := $(shell python3-config --includes)
 PY_LDFLAGS := $(shell python3-config --embed --ldflags)
@@ -65,6 +65,9 @@ TOP_TESTS += test-top-model
 # which bounds the run time of the suite. They stand in the known-issues list,
 # and each gets back the limit it needs once it passes. top-review has its
 # own limit of 150,000 cycles for its orphaned-tag timeouts.
+# The limits of top-perf-posted and top-perf-cpl are about 1.4 and 2 times
+# their runs of 700,000 and 190,000 cycles, to bound the time that a hang of
+# either costs the suite.
 TOP_CASES := \
     top-enum:large:1:12000 \
     top-mmio-clear:large:2:30000 \
@@ -81,7 +84,11 @@ TOP_CASES := \
     top-random:large:13:60000 \
     top-random-2:large:21:60000 \
     top-stream-small:small:14:60000 \
-    top-mmio-small:small:15:60000
+    top-mmio-small:small:15:60000 \
+    top-perf-posted:large:41:1000000 \
+    top-perf-cpl:large:42:400000 \
+    top-perf-mixed:large:43:170000 \
+    top-perf-events:large:44:150000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
