@@ -3,10 +3,12 @@
 # run_tests.py : run test targets and sum their results
 # ============================================================================
 import concurrent.futures
+import json
 import os
 import re
 import subprocess
 import sys
+import time
 
 RESULT = re.compile(r"^RESULT: (\S+) (\d+) passed, (\d+) failed\s*$")
 
@@ -24,15 +26,26 @@ def load_known(path):
 
 def run_target(target, log_dir):
     log = os.path.join(log_dir, target + ".log")
+    start = time.monotonic()
     with open(log, "w") as out:
         proc = subprocess.run(["make", "--no-print-directory", target],
                               stdout=out, stderr=subprocess.STDOUT)
+    seconds = time.monotonic() - start
     results = []
     for line in open(log, errors="replace"):
         match = RESULT.match(line.strip())
         if match:
             results.append((match.group(1), int(match.group(2)), int(match.group(3))))
-    return target, proc.returncode, results, log
+    return target, proc.returncode, results, log, seconds
+
+
+# Durations of the last run, so that the longest targets start first
+def load_durations(path):
+    try:
+        with open(path) as source:
+            return json.load(source)
+    except (OSError, ValueError):
+        return {}
 
 
 def main():
@@ -42,10 +55,17 @@ def main():
     known = load_known(os.path.join("dv", "known_failures.txt"))
     jobs = int(os.environ.get("TEST_JOBS", max(1, (os.cpu_count() or 2) // 2)))
 
+    durations_path = os.path.join(log_dir, "durations.json")
+    durations = load_durations(durations_path)
+    order = sorted(targets, key=lambda t: -durations.get(t, 0.0))
+
     passed = failed = 0
     unexpected = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for target, code, results, log in pool.map(lambda t: run_target(t, log_dir), targets):
+        futures = dict((t, pool.submit(run_target, t, log_dir)) for t in order)
+        for target in targets:
+            target, code, results, log, seconds = futures[target].result()
+            durations[target] = round(seconds, 1)
             # A target that exits non-zero or reports nothing has failed
             if not results:
                 results = [(target, 0, 1)]
@@ -62,6 +82,8 @@ def main():
                     unexpected.append(name)
                 print("%-4s %-28s %5d passed, %3d failed%s  [%s]" % (state, name, npass, nfail, note, log))
 
+    with open(durations_path, "w") as sink:
+        json.dump(durations, sink, indent=1, sort_keys=True)
     print("%d passed, %d failed" % (passed, failed))
     if unexpected:
         print("unexpected failures: " + " ".join(unexpected), file=sys.stderr)
