@@ -746,7 +746,8 @@ module spk_mmio #(
   genvar b;
   generate
     for (b = 0; b < FUNC_N; b = b + 1) begin : g_busy
-      assign mmio_busy[b] = (busy_cnt_reg[b] != 6'd0) || orphan_busy || cq_busy[b] ||
+      assign mmio_busy[b] = (busy_cnt_reg[b] != 6'd0) ||
+          orphan_busy || cq_busy[b] ||
           (asm_full_reg && asm_func_reg == b[FUNC_W-1:0]) ||
           ((out_hdr_reg || out_left_reg != 3'd0) && out_func_reg == b[FUNC_W-1:0]);
     end
