@@ -65,6 +65,7 @@ module spk_prove_locked_field #(
   wire [`SPK_WF_W-1:0] wf_decision;
   wire wf_vfs;
   wire wf_all;
+  wire wf_flr;
   wire cfg_req_ready;
 
   reg pend_reg;
@@ -79,6 +80,7 @@ module spk_prove_locked_field #(
   reg [FUNC_W-1:0] evt_func_reg;
   reg evt_vfs_reg;
   reg evt_all_reg;
+  reg evt_flr_reg;
 
   wire wf_valid = host_valid && host_write && !pend_reg;
   wire take = host_valid && !pend_reg && !rst && !link_reset;
@@ -109,6 +111,7 @@ module spk_prove_locked_field #(
     evt_func_reg <= host_func;
     evt_vfs_reg  <= wf_vfs;
     evt_all_reg  <= wf_all;
+    evt_flr_reg  <= wf_flr;
   end
 
   reg [FUNC_N-1:0] pend_busy;
@@ -187,6 +190,7 @@ module spk_prove_locked_field #(
       .wf_decision          (wf_decision),
       .wf_vfs               (wf_vfs),
       .wf_all               (wf_all),
+      .wf_flr               (wf_flr),
       .cfg_req_valid        (cfg_req_valid),
       .cfg_req_ready        (cfg_req_ready),
       .cfg_req_write        (pend_write_reg),
@@ -265,6 +269,7 @@ module spk_prove_locked_field #(
       .err_evt_func   (evt_func_reg),
       .err_evt_vfs    (evt_vfs_reg),
       .err_evt_all    (evt_all_reg),
+      .err_evt_flr    (evt_flr_reg),
       .flr_evt_valid  (flr_evt_valid),
       .flr_evt_func   (flr_evt_func),
       .vfe_clear_evt  (vfe_clear_evt),

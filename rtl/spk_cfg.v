@@ -24,6 +24,7 @@ module spk_cfg #(
     output wire [`SPK_WF_W-1:0] wf_decision,
     output wire                 wf_vfs,
     output wire                 wf_all,
+    output wire                 wf_flr,
 
     // configuration requests from the router
     input  wire                 cfg_req_valid,
@@ -187,7 +188,8 @@ module spk_cfg #(
       .vf_bar       (vf_bar_reg),
       .wf_decision  (wf_decision),
       .wf_vfs       (wf_vfs),
-      .wf_all       (wf_all)
+      .wf_all       (wf_all),
+      .wf_flr       (wf_flr)
   );
 
   // --------------------------------------------------------------------------

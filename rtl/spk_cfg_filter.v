@@ -36,7 +36,8 @@ module spk_cfg_filter #(
 
     output reg  [`SPK_WF_W-1:0] wf_decision,
     output wire                 wf_vfs,
-    output wire                 wf_all
+    output wire                 wf_all,
+    output wire                 wf_flr
 );
 
   localparam [15:0] TOTAL_VFS = FUNC_N - 1;
@@ -161,6 +162,10 @@ module spk_cfg_filter #(
   wire flr_in_error = in_error && wf_reg == R_DEVCTL && flr_write;
   wire own_error = locked && own_change && !flr_in_error;
 
+  // Initiate FLR to a locked function is refused with its own cause, and on
+  // the PF it also takes every locked VF to ERROR
+  wire flr_locked = locked && wf_reg == R_DEVCTL && flr_write && !flr_in_error;
+
   always @(*) begin
     if (bus_change || govern_error || own_error) begin
       wf_decision = `SPK_WF_ERROR;
@@ -171,7 +176,8 @@ module spk_cfg_filter #(
     end
   end
 
-  assign wf_vfs = wf_valid && govern_error && any_vf_locked;
+  assign wf_vfs = wf_valid && (govern_error || (is_pf && flr_locked)) && any_vf_locked;
   assign wf_all = wf_valid && bus_change;
+  assign wf_flr = wf_valid && flr_locked;
 
 endmodule

@@ -57,12 +57,14 @@ module spk_rx_router #(
     input  wire [`SPK_WF_W-1:0] wf_decision,
     input  wire                 wf_vfs,
     input  wire                 wf_all,
+    input  wire                 wf_flr,
 
     // locked-field write event
     output wire              err_evt_valid,
     output wire [FUNC_W-1:0] err_evt_func,
     output wire              err_evt_vfs,
     output wire              err_evt_all,
+    output wire              err_evt_flr,
 
     // configuration requests
     output wire                 cfg_req_valid,
@@ -206,6 +208,7 @@ module spk_rx_router #(
   reg  [      FUNC_W-1:0] evt_func_reg;
   reg                     evt_vfs_reg;
   reg                     evt_all_reg;
+  reg                     evt_flr_reg;
 
   wire [       SEG_N-1:0] s1_sop = rxp_sop & seg_en;
   wire [       SEG_N-1:0] s1_eop = rxp_eop & seg_en;
@@ -371,6 +374,7 @@ module spk_rx_router #(
       evt_func_reg <= wf_func;
       evt_vfs_reg  <= wf_vfs;
       evt_all_reg  <= wf_all;
+      evt_flr_reg  <= wf_flr;
     end
   end
 
@@ -378,6 +382,7 @@ module spk_rx_router #(
   assign err_evt_func  = evt_func_reg;
   assign err_evt_vfs   = evt_vfs_reg;
   assign err_evt_all   = evt_all_reg;
+  assign err_evt_flr   = evt_flr_reg;
 
   // --------------------------------------------------------------------------
   // Stage 1 register

@@ -29,6 +29,7 @@ module spk_tdi #(
     input wire [      FUNC_W-1:0] err_evt_func,
     input wire                    err_evt_vfs,
     input wire                    err_evt_all,
+    input wire                    err_evt_flr,
     input wire                    flr_evt_valid,
     input wire [      FUNC_W-1:0] flr_evt_func,
     input wire                    vfe_clear_evt,
@@ -561,7 +562,8 @@ module spk_tdi #(
       error_cause = `SPK_CAUSE_NONE;
       if (link_reset && locked) begin
         error_cause = `SPK_CAUSE_LINK;
-      end else if (flr_evt_valid && flr_evt_func == f[FUNC_W-1:0] && locked) begin
+      end else if (locked && ((flr_evt_valid && flr_evt_func == f[FUNC_W-1:0]) ||
+                              (err_evt_valid && err_evt_flr && err_evt_func == f[FUNC_W-1:0]))) begin
         error_cause = `SPK_CAUSE_FLR;
       end else if (err_evt_valid && locked && (err_evt_func == f[FUNC_W-1:0] || err_evt_all)) begin
         error_cause = `SPK_CAUSE_LOCKED_WR;

@@ -182,6 +182,7 @@ module spk_top #(
   wire [                    FUNC_W-1:0] err_evt_func;
   wire                                  err_evt_vfs;
   wire                                  err_evt_all;
+  wire                                  err_evt_flr;
   wire                                  cfg_req_valid;
   wire                                  cfg_req_write;
   wire [                    FUNC_W-1:0] cfg_req_func;
@@ -376,6 +377,7 @@ module spk_top #(
   wire [                 `SPK_WF_W-1:0] wf_decision;
   wire                                  wf_vfs;
   wire                                  wf_all;
+  wire                                  wf_flr;
   wire                                  cfg_req_ready;
   wire                                  cfg_cpl_tx_valid;
   wire [                    FUNC_W-1:0] cfg_cpl_tx_func;
@@ -548,10 +550,12 @@ module spk_top #(
       .wf_decision        (wf_decision),
       .wf_vfs             (wf_vfs),
       .wf_all             (wf_all),
+      .wf_flr             (wf_flr),
       .err_evt_valid      (err_evt_valid),
       .err_evt_func       (err_evt_func),
       .err_evt_vfs        (err_evt_vfs),
       .err_evt_all        (err_evt_all),
+      .err_evt_flr        (err_evt_flr),
       .cfg_req_valid      (cfg_req_valid),
       .cfg_req_ready      (cfg_req_ready),
       .cfg_req_write      (cfg_req_write),
@@ -1155,6 +1159,7 @@ module spk_top #(
       .wf_decision          (wf_decision),
       .wf_vfs               (wf_vfs),
       .wf_all               (wf_all),
+      .wf_flr               (wf_flr),
       .cfg_req_valid        (cfg_req_valid),
       .cfg_req_ready        (cfg_req_ready),
       .cfg_req_write        (cfg_req_write),
@@ -1233,6 +1238,7 @@ module spk_top #(
       .err_evt_func   (err_evt_func),
       .err_evt_vfs    (err_evt_vfs),
       .err_evt_all    (err_evt_all),
+      .err_evt_flr    (err_evt_flr),
       .flr_evt_valid  (flr_evt_valid),
       .flr_evt_func   (flr_evt_func),
       .vfe_clear_evt  (vfe_clear_evt),

@@ -65,7 +65,7 @@ module tb_cfg_tdi;
   logic [31:0] wf_data = '0;
   logic [7:0] wf_bus = '0;
   wire [1:0] wf_decision;
-  wire wf_vfs, wf_all;
+  wire wf_vfs, wf_all, wf_flr;
 
   logic cfg_req_valid = 1'b0;
   wire cfg_req_ready;
@@ -88,7 +88,7 @@ module tb_cfg_tdi;
 
   logic err_evt_valid = 1'b0;
   logic [FUNC_W-1:0] err_evt_func = '0;
-  logic err_evt_vfs = 1'b0, err_evt_all = 1'b0;
+  logic err_evt_vfs = 1'b0, err_evt_all = 1'b0, err_evt_flr = 1'b0;
   wire flr_evt_valid, vfe_clear_evt;
   wire [FUNC_W-1:0] flr_evt_func;
   logic rx_sfail_valid = 1'b0, tx_sfail_valid = 1'b0;
@@ -160,6 +160,7 @@ module tb_cfg_tdi;
       .wf_decision(wf_decision),
       .wf_vfs(wf_vfs),
       .wf_all(wf_all),
+      .wf_flr(wf_flr),
       .cfg_req_valid(cfg_req_valid),
       .cfg_req_ready(cfg_req_ready),
       .cfg_req_write(cfg_req_write),
@@ -238,6 +239,7 @@ module tb_cfg_tdi;
       .err_evt_func(err_evt_func),
       .err_evt_vfs(err_evt_vfs),
       .err_evt_all(err_evt_all),
+      .err_evt_flr(err_evt_flr),
       .flr_evt_valid(flr_evt_valid),
       .flr_evt_func(flr_evt_func),
       .vfe_clear_evt(vfe_clear_evt),
@@ -584,6 +586,7 @@ module tb_cfg_tdi;
     err_evt_func = f[FUNC_W-1:0];
     err_evt_vfs = vfs;
     err_evt_all = all;
+    err_evt_flr = write && dec == ERROR && wf_flr;
     @(negedge clk);
     wf_valid = 1'b0;
     err_evt_valid = 1'b0;

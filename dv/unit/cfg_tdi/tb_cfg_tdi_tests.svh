@@ -459,13 +459,13 @@ task automatic test_flr();
   bind_lock(4, 0);
   expect_write(4, R_DEVCTL, 4'h2, 32'h0000_A900, ERROR, "Initiate FLR on locked VF");
   wait_cycles(2);
-  check(state_of(4) == IF_ERROR && cause_of(4) == CAUSE_LOCKED_WR, "locked VF FLR to ERROR");
+  check(state_of(4) == IF_ERROR && cause_of(4) == CAUSE_FLR, "locked VF FLR to ERROR, cause 2");
   check(cfg_bm_en[4] && cfg_msix_en[4], "locked VF FLR keeps the registers");
 
   // VF in ERROR: registers reset, ERROR, cause, fence and binding kept
   expect_write(4, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "Initiate FLR on VF in ERROR");
   wait_cycles(10);
-  check(state_of(4) == IF_ERROR && cause_of(4) == CAUSE_LOCKED_WR && if_fence[4] && if_bound[4],
+  check(state_of(4) == IF_ERROR && cause_of(4) == CAUSE_FLR && if_fence[4] && if_bound[4],
         "FLR in ERROR keeps ERROR, fence and binding");
   check(!cfg_bm_en[4] && !cfg_msix_en[4], "FLR in ERROR resets the registers");
   expect_read(4, R_DEVCTL, 32'h0000_FFFF, DEVCTL_DEFAULT, "Device Control after FLR in ERROR");
