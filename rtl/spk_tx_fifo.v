@@ -17,13 +17,17 @@ module spk_tx_fifo #(
 );
 
   localparam ADDR_W = $clog2(DEPTH);
+  // The bypass select drives every data bit, so it is kept in one copy per
+  // slice of 64 bits to keep its fan-out short.
+  localparam SLICE_W = 64;
+  localparam SLICE_N = (WIDTH + SLICE_W - 1) / SLICE_W;
 
   // --------------------------------------------------------------------------
   // Pointers
   // --------------------------------------------------------------------------
   reg  [ ADDR_W:0] wr_ptr_reg;
   reg  [ ADDR_W:0] rd_ptr_reg;
-  reg              bypass_reg;
+  reg  [SLICE_N-1:0] bypass_reg;
   reg  [WIDTH-1:0] bypass_data_reg;
   wire [WIDTH-1:0] ram_rd_data;
 
@@ -39,13 +43,13 @@ module spk_tx_fifo #(
     if (rst) begin
       wr_ptr_reg <= {(ADDR_W + 1) {1'b0}};
       rd_ptr_reg <= {(ADDR_W + 1) {1'b0}};
-      bypass_reg <= 1'b0;
+      bypass_reg <= {SLICE_N{1'b0}};
     end else begin
       if (push) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
       end
       rd_ptr_reg <= rd_ptr_next;
-      bypass_reg <= push && (wr_ptr_reg[ADDR_W-1:0] == rd_ptr_next[ADDR_W-1:0]);
+      bypass_reg <= {SLICE_N{push && (wr_ptr_reg[ADDR_W-1:0] == rd_ptr_next[ADDR_W-1:0])}};
     end
   end
 
@@ -71,6 +75,14 @@ module spk_tx_fifo #(
       .rd_data(ram_rd_data)
   );
 
-  assign m_data = bypass_reg ? bypass_data_reg : ram_rd_data;
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICE_N; slice = slice + 1) begin : g_slice
+      localparam LOW = slice * SLICE_W;
+      localparam HIGH = (LOW + SLICE_W > WIDTH) ? WIDTH - 1 : LOW + SLICE_W - 1;
+
+      assign m_data[HIGH:LOW] = bypass_reg[slice] ? bypass_data_reg[HIGH:LOW] : ram_rd_data[HIGH:LOW];
+    end
+  endgenerate
 
 endmodule
