@@ -187,19 +187,25 @@ module spk_tx_stage #(
       .rd_data(table_rd_data)
   );
 
-  // Writes to the key of the stage TLP made at or after its read
+  // Write made with the read, or the last one to the key of the stage TLP.
+  // The write with the read is kept whatever its key, so that its key is
+  // compared after the handover and not on the arbiter's path.
   reg             forward_valid_reg;
+  reg [KEY_W-1:0] forward_key_reg;
   reg [CTR_W-1:0] forward_ctr_reg;
+
+  wire forward_take = table_wr_en && (table_wr_key == key);
 
   always @(posedge clk) begin
     if (rst) begin
       forward_valid_reg <= 1'b0;
     end else if (take_fire) begin
-      forward_valid_reg <= table_wr_en && (table_wr_key == take_key);
-    end else if (table_wr_en && (table_wr_key == key)) begin
+      forward_valid_reg <= table_wr_en;
+    end else if (forward_take) begin
       forward_valid_reg <= 1'b1;
     end
-    if (take_fire || (table_wr_en && (table_wr_key == key))) begin
+    if (take_fire || forward_take) begin
+      forward_key_reg <= table_wr_key;
       forward_ctr_reg <= table_wr_data;
     end
   end
@@ -209,7 +215,7 @@ module spk_tx_stage #(
   reg ctr_exhausted;
 
   always @* begin
-    ctr           = forward_valid_reg ? forward_ctr_reg : table_rd_data;
+    ctr           = (forward_valid_reg && (forward_key_reg == key)) ? forward_ctr_reg : table_rd_data;
     ctr_exhausted = exhausted_reg[key];
     if (c_valid_reg && (c_key_reg == key)) begin
       ctr           = c_ctr_inc;
