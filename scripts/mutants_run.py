@@ -17,7 +17,7 @@ import sys
 TABLE = os.path.join("dv", "mutants", "table.tsv")
 UNITS = os.path.join("dv", "mutants", "units.txt")
 WAIVED = os.path.join("dv", "mutants", "waived.txt")
-RESULT = re.compile(r"^RESULT: \S+ \d+ passed, (\d+) failed")
+RESULT = re.compile(r"^RESULT: \S+\s+\d+ passed, (\d+) failed")
 STOPPED = re.compile(r"Assertion failed|\$fatal|WATCHDOG|%Fatal|FATAL")
 # Signs that the mutant never reached simulation
 NOT_BUILT = re.compile(r"Exiting due to \d+ error|\.(cpp|h):\d+:\d+: error: |%Error: Cannot find")

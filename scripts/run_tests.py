@@ -10,7 +10,7 @@ import subprocess
 import sys
 import time
 
-RESULT = re.compile(r"^RESULT: (\S+) (\d+) passed, (\d+) failed\s*$")
+RESULT = re.compile(r"^RESULT: (\S+)\s+(\d+) passed, (\d+) failed\s*$")
 
 
 def load_known(path):
@@ -36,6 +36,9 @@ def run_target(target, log_dir):
         match = RESULT.match(line.strip())
         if match:
             results.append((match.group(1), int(match.group(2)), int(match.group(3))))
+        elif line.startswith("RESULT:"):
+            # a result line that cannot be read counts as a failure
+            results.append((target + "-unparsed", 0, 1))
     return target, proc.returncode, results, log, seconds
 
 
