@@ -48,6 +48,8 @@ UNITS = [
     ("spk_cfg", "cfg", "test-cfg_tdi"),
     ("spk_tdi", "tdi", "test-cfg_tdi"),
     ("spk_apb", "apb", "test-cfg_tdi"),
+    ("spk_msix_err", "msix_err", "test-msix-err"),
+    ("spk_doe", "doe", "test-doe"),
 ]
 
 
