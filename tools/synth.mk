@@ -23,7 +23,7 @@ SYN_MARGIN ?= 100
 # Units are read from every file of the RTL folder. The top is read from the
 # file list of the large build.
 SYN_UNITS := spk_gcm spk_key_store spk_rx_parser spk_rx_router spk_rx_stream \
-             spk_tx_stream spk_dma spk_mmio spk_cfg spk_tdi spk_apb
+             spk_tx_stream spk_dma spk_mmio spk_cfg spk_tdi spk_apb spk_msix_err spk_doe
 SYN_TOP   := spk_top
 
 SYN_UNIT_SOURCES := $(sort $(wildcard $(RTL_DIR)/*.v))
