@@ -65,7 +65,7 @@ TOP_TESTS += test-top-model
 TOP_CASES := \
     top-enum:large:1:12000 \
     top-mmio-clear:large:2:30000 \
-    top-dma-clear:large:3:60000 \
+    top-dma-clear:large:3:15000 \
     top-stream:large:4:60000 \
     top-lock-drain:large:5:12000 \
     top-forge:large:6:12000 \
