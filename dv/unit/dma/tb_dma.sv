@@ -883,6 +883,7 @@ module tb_dma;
       wr_row_q.delete();
       wr_data_q.delete();
       wr_time_q.delete();
+      wr_seq = wr_done;
       vd_q.delete();
       foreach (req[i]) req[i].active = 0;
       cb_wr_valid <= 1'b0;
