@@ -417,6 +417,34 @@ module spk_dma #(
   reg  [TAG_CNT_W-1:0] tag_count_reg                            [0:FUNC_N-1];
   reg  [   FUNC_N-1:0] busy;
 
+  // Finished bursts and retired tags leave the counts one cycle late, which
+  // keeps the R, B and retirement paths out of the counters. Busy then holds
+  // a cycle longer.
+  reg                  b_done_reg;
+  reg  [   FUNC_W-1:0] b_done_func_reg;
+  reg                  r_done_reg;
+  reg  [   FUNC_W-1:0] r_done_func_reg;
+  reg                  retired_reg;
+  reg  [   FUNC_W-1:0] retired_func_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b_done_reg       <= 1'b0;
+      b_done_func_reg  <= {FUNC_W{1'b0}};
+      r_done_reg       <= 1'b0;
+      r_done_func_reg  <= {FUNC_W{1'b0}};
+      retired_reg      <= 1'b0;
+      retired_func_reg <= {FUNC_W{1'b0}};
+    end else begin
+      b_done_reg       <= b_done_valid;
+      b_done_func_reg  <= b_done_func;
+      r_done_reg       <= r_done_valid;
+      r_done_func_reg  <= r_done_func;
+      retired_reg      <= retire_valid;
+      retired_func_reg <= retire_func;
+    end
+  end
+
   wire                 aw_fire = s_dma_awvalid && s_dma_awready;
   wire                 ar_fire = s_dma_arvalid && s_dma_arready;
   wire [   FUNC_W-1:0] aw_func = s_dma_awuser[FUNC_W-1:0];
@@ -431,13 +459,13 @@ module spk_dma #(
       end else begin
         wr_count_reg[f] <= wr_count_reg[f] +
             {{(WR_CNT_W - 1) {1'b0}}, (aw_fire && (aw_func == f[FUNC_W-1:0]))} -
-            {{(WR_CNT_W - 1) {1'b0}}, (b_done_valid && (b_done_func == f[FUNC_W-1:0]))};
+            {{(WR_CNT_W - 1) {1'b0}}, (b_done_reg && (b_done_func_reg == f[FUNC_W-1:0]))};
         rd_count_reg[f] <= rd_count_reg[f] +
             {{(RD_CNT_W - 1) {1'b0}}, (ar_fire && (ar_func == f[FUNC_W-1:0]))} -
-            {{(RD_CNT_W - 1) {1'b0}}, (r_done_valid && (r_done_func == f[FUNC_W-1:0]))};
+            {{(RD_CNT_W - 1) {1'b0}}, (r_done_reg && (r_done_func_reg == f[FUNC_W-1:0]))};
         tag_count_reg[f] <= tag_count_reg[f] +
             {{(TAG_CNT_W - 1) {1'b0}}, (alloc_valid && (alloc_func == f[FUNC_W-1:0]))} -
-            {{(TAG_CNT_W - 1) {1'b0}}, (retire_valid && (retire_func == f[FUNC_W-1:0]))};
+            {{(TAG_CNT_W - 1) {1'b0}}, (retired_reg && (retired_func_reg == f[FUNC_W-1:0]))};
       end
     end
   end
