@@ -16,6 +16,7 @@ module spk_prove_tag_retire #(
 ) (
     input wire                        clk,
     input wire                        rst,
+    input wire                        link_reset,
     // accelerator
     input wire [   `SPK_AXI_ID_W-1:0] s_dma_awid,
     input wire [ `SPK_DMA_ADDR_W-1:0] s_dma_awaddr,
@@ -102,6 +103,7 @@ module spk_prove_tag_retire #(
   ) u_dma (
       .clk                 (clk),
       .rst                 (rst),
+      .link_reset          (link_reset),
       .s_dma_awid          (s_dma_awid),
       .s_dma_awaddr        (s_dma_awaddr),
       .s_dma_awlen         (s_dma_awlen),

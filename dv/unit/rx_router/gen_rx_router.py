@@ -223,8 +223,7 @@ def route(env, entry, out):
             st = env.state[fn]
             on_stream = pfx and env.bound[fn] and stream == env.stream[fn]
             prot = (st == UNLOCKED and not pfx) or (st in (LOCKED, RUN) and on_stream)
-            mps_ok = not rec["DATA"] or length_dw <= (32 if env.mps[fn] == 0 else 64)
-            ok = not env.fence[fn] and prot and mps_ok
+            ok = not env.fence[fn] and prot
         if ok:
             hit, row = env.lookup(rec["TAG"], fn, pfx, stream % b["STREAM_N"], rec["BCNT"],
                                   length_dw if rec["DATA"] else 0, rec["CPLST"])
