@@ -961,6 +961,7 @@ module tb_mmio;
     end
     if (mode == "lreset") begin
       ar_pct = 30;
+      aw_pct = 40;
       r_gap  = 6;
       cpl_ready_pct = 40;
     end
@@ -991,18 +992,19 @@ module tb_mmio;
     @(posedge clk);
     running = 1;
 
-    // Link resets in the middle of W, AR and R bursts, each followed by new
+    // Link resets in the middle of W, AR and R bursts and of a held AW, each followed by new
     // traffic. The reset lands when the wanted burst is in flight, or after
     // 2,000 cycles without one.
     if (mode == "lreset") begin
-      for (int k = 0; k < 9; k++) begin
+      for (int k = 0; k < 12; k++) begin
         int wait_n;
         repeat ($urandom_range(100, 300)) @(posedge clk);
         wait_n = 0;
         while (wait_n < 2000 &&
-               !(k % 3 == 0 && m_mmio_wvalid && !m_mmio_wlast ||
-                 k % 3 == 1 && m_mmio_arvalid && !m_mmio_arready ||
-                 k % 3 == 2 && m_mmio_rvalid && !m_mmio_rlast)) begin
+               !(k % 4 == 0 && m_mmio_wvalid && !m_mmio_wlast ||
+                 k % 4 == 1 && m_mmio_arvalid && !m_mmio_arready ||
+                 k % 4 == 2 && m_mmio_rvalid && !m_mmio_rlast ||
+                 k % 4 == 3 && m_mmio_awvalid && !m_mmio_awready)) begin
           @(posedge clk);
           wait_n++;
         end
