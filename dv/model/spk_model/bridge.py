@@ -89,7 +89,7 @@ def _dma_wr(args):
     size = _int(args[4]) if len(args) > 4 else None
     burst = _int(args[5]) if len(args) > 5 else 1
     data, resp = env.dma_write(ident, func, addr, beats, size, burst)
-    return "%d %s" % (resp, data.hex())
+    return "%d %s" % (0 if resp is None else resp, data.hex())
 
 
 def _dma_rd(args):
@@ -135,7 +135,7 @@ def _cmd(args):
 def _cpl_take(args):
     """Next completion of the oldest waiting read, sent as asked."""
     opts = _opts(args)
-    tag, item = env.host_cpl_next()
+    tag, item = env.host_cpl_next(_int(opts["func"]) if "func" in opts else None)
     if "again" in opts:
         tag = None
     elif tag is None:
@@ -164,6 +164,10 @@ def _set(args):
         env.bus = value
     elif name == "rcb":
         env.force_rcb = value
+    elif name == "release_all":
+        env.release_all = bool(value)
+    elif name == "cpl_tail":
+        env.cpl_tail = value
     elif name == "waiting":
         if value & 0x100:
             env.waiting.add(value & 0xFF)
@@ -190,6 +194,8 @@ def _reset(args):
 
 def _purge(args):
     f = _int(args[0])
+    # A dropped posted write of a fenced function counts as finished
+    env.mmio_b_done += sum(1 for e in env.mmio_writes if e["func"] == f)
     env.mmio_writes[:] = [e for e in env.mmio_writes if e["func"] != f]
     env.mmio_reads[:] = [e for e in env.mmio_reads if e["func"] != f]
     return "ok"
@@ -229,6 +235,9 @@ COMMANDS = {
     "cpl_take": _cpl_take,
     "cpl_count": lambda a: "%d" % sum(len(q) for q in env.host_cpl.values()),
     "rx_done": lambda a: env.rx_done(_int(a[0]), _int(a[1])) or "ok",
+    "cpl_stash": lambda a: "%d" % env.stash_completions(_int(a[0])),
+    "cpl_stale": lambda a: (lambda d: "none" if d is None else _send(d))(env.stale_pop()),
+    "latency_table": lambda a: env.latency_table(),
     "tx": lambda a: env.tx_tlp(bytes.fromhex(a[0]), _int(a[1])) or "ok",
     "mmio_w": _mmio_w,
     "mmio_b": lambda a: env.mmio_b() or "ok",

@@ -55,6 +55,11 @@ class Environment:
         self.last_taken = None
         self.waiting = set()
         self.switch = {}
+        self.release_all = False
+        self.cpl_tail = 0
+        self.stale = []
+        self.exhausted = set()
+        self.latency_size = {}
 
     # ------------------------------------------------------------------------
     # Checking
@@ -92,6 +97,7 @@ class Environment:
             self.tx_next[(s, sub, key_set)] = counter
 
     def stream_cleared(self, s):
+        self.exhausted.discard(s)
         for sub in range(3):
             for ks in range(2):
                 self.host_ctr.pop((s, sub, ks), None)
@@ -136,10 +142,16 @@ class Environment:
         newly = [f for f in range(self.p.func_n) if not before[f] and self.ep.fence[f]]
         disp.ident = ident
         # The release limit holds for a path left idle, on the shortest stream TLP
-        timed = (self.in_link == 0 and not self.mmio_writes and not self.mmio_reads
-                 and (disp.prefix is None or len(bytes(disp.tlp.data)) <= 4))
+        # The sweep of every payload size waits for an idle path before each TLP
+        timed = self.release_all or (
+            self.in_link == 0 and not self.mmio_writes and not self.mmio_reads
+            and (disp.prefix is None or len(bytes(disp.tlp.data)) <= 4))
         self.in_link += 1
-        self.sent[ident] = {"disp": disp, "last": None, "fenced": newly, "timed": timed}
+        by_write = []
+        if disp.tlp is not None and tlps.kind(disp.tlp) == "cfgwr":
+            by_write = [f for f in newly if self.ep.state[f] == 3]
+        self.sent[ident] = {"disp": disp, "last": None, "fenced": newly, "timed": timed,
+                            "by_write": by_write}
         if disp.reason == "tag failure" and tlps.kind(disp.tlp) in ("cpl", "cpld"):
             entry = self.dma_mrd_by_tag.get(disp.tlp.tag)
             if entry is not None:
@@ -173,11 +185,17 @@ class Environment:
         return ident, credits
 
     def rx_done(self, ident, cycle):
-        if ident in self.sent:
-            self.in_link = max(self.in_link - 1, 0)
-            self.sent[ident]["last"] = cycle
-            for f in self.sent[ident]["fenced"]:
-                self.fence_cycle[f] = cycle + 8
+        """Last beat of a TLP accepted. Returns the functions that a write in it
+        fenced, for the testbench's fence checker."""
+        if ident not in self.sent:
+            return None
+        self.in_link = max(self.in_link - 1, 0)
+        self.sent[ident]["last"] = cycle
+        for f in self.sent[ident]["fenced"]:
+            self.fence_cycle[f] = cycle + 8
+        if self.sent[ident]["by_write"]:
+            return "fence " + " ".join("%d" % f for f in self.sent[ident]["by_write"])
+        return None
 
     def function_fenced(self, f):
         """ERROR or a fence: what was queued for the function may or may not
@@ -207,6 +225,11 @@ class Environment:
             return
         value = cycle - entry["last"]
         self.latency["rx"].append(value)
+        disp = entry["disp"]
+        if disp.tlp is not None:
+            size = len(bytes(disp.tlp.data))
+            key = (tlps.kind(disp.tlp), size)
+            self.latency_size[key] = max(self.latency_size.get(key, 0), value)
         if self.latency_check and entry["timed"]:
             self.check(value <= 24, "%s receive release took %d cycles" % (what, value))
 
@@ -257,6 +280,8 @@ class Environment:
                        % (s, sub, ks, prefix["counter"], expected if expected is None
                           else hex(expected)))
             self.tx_next[(s, sub, ks)] = prefix["counter"] + 1
+            if prefix["counter"] == wire.CTR_MAX:
+                self.tx_exhausted(s)
             self.check(prefix["reserved"] == 0, "tx prefix reserved bits set")
             current = self.ep.tx_set[s]
             pending = self.switch.get(s)
@@ -396,6 +421,7 @@ class Environment:
         while (len(self.mmio_writes) > 1 and self.mmio_writes[0].get("optional")
                and (func, addr) != (self.mmio_writes[0]["func"], self.mmio_writes[0]["addr"])):
             self.mmio_writes.pop(0)
+            self.mmio_b_done += 1
         exp = self.mmio_writes.pop(0)
         if exp.get("optional") and (func, addr) != (exp["func"], exp["addr"]):
             self.check(False, "unexpected MMIO write at %#x function %d after a fence"
@@ -507,9 +533,28 @@ class Environment:
                 end = min((pos // mps + 1) * mps, addr + nbytes)
                 record["tlps"].append((pos, data[pos - addr:end - addr]))
                 pos = end
+        if record["protection"] in self.exhausted:
+            record["optional"] = True
+            record["resp"] = None
         self.dma_writes.setdefault(ident, []).append(record)
         self.dma_order.setdefault("w", []).append(record)
+        self.posted_budget(record["protection"])
         return data, record["resp"]
+
+    def posted_budget(self, s):
+        """The stream fails when a posted TLP reaches counter assignment with the
+        sub-stream exhausted, which can be before the last counter is seen at
+        m_tx, so from the write that overruns the counter on, the stream may
+        fail at any time."""
+        if s is None or s in self.exhausted:
+            return
+        upcoming = self.tx_next.get((s, 0, self.ep.tx_set[s]))
+        if upcoming is None:
+            return
+        pending = sum(len(r["tlps"]) for r in self.dma_order.get("w", [])
+                      if r["protection"] == s)
+        if upcoming + pending - 1 > wire.CTR_MAX:
+            self.tx_exhausted(s)
 
     def dma_wlast(self, ident, cycle):
         for record in self.dma_writes.get(ident, []):
@@ -522,7 +567,7 @@ class Environment:
         if not self.check(queue, "DMA B with ID %d and no write" % ident):
             return
         record = queue.pop(0)
-        self.check(record["resp"] is None or resp == record["resp"], "DMA B resp %d, expected %d (ID %d address %#x)"
+        self.check(record["resp"] is None or resp == record["resp"], "DMA B resp %d, expected %s (ID %d address %#x)"
                    % (resp, record["resp"], ident, record["addr"]))
         record["b_done"] = True
 
@@ -582,6 +627,8 @@ class Environment:
                 record["mrds"].append({"addr": pos, "len": end - pos, "tag": None,
                                        "failed": False, "sent": False})
                 pos = end
+        if record["protection"] in self.exhausted:
+            record["lenient"] = True
         self.dma_reads.setdefault(ident, []).append(record)
         self.dma_order.setdefault("r", []).append(record)
         return record["resp"]
@@ -634,6 +681,11 @@ class Environment:
         rcb = self.force_rcb or self.rng.choice((64, 128))
         pieces = []
         pos, end = mrd["addr"], mrd["addr"] + mrd["len"]
+        if self.cpl_tail and self.cpl_tail <= mrd["len"]:
+            if self.cpl_tail < mrd["len"]:
+                pieces.append((pos, end - self.cpl_tail))
+            pieces.append((end - self.cpl_tail, end))
+            pos = end
         while pos < end:
             stop = min((pos // rcb + 1) * rcb, end)
             if not self.force_rcb and self.rng.random() < 0.3:
@@ -648,12 +700,44 @@ class Environment:
             cpls.append({"tlp": cpl, "stream": protection})
         self.host_cpl[tlp.tag] = cpls
 
-    def host_cpl_next(self):
+    def host_cpl_next(self, func=None):
         """Oldest waiting read and its next completion, without taking it."""
         for tag, queue in self.host_cpl.items():
-            if queue:
+            if queue and (func is None
+                          or int(queue[0]["tlp"].requester_id) & 0xFF == func):
                 return tag, queue[0]
         return None, None
+
+    def stash_completions(self, func):
+        """The host keeps the completions of a function's waiting reads, to send
+        them later as stale ones."""
+        for tag in list(self.host_cpl):
+            queue = self.host_cpl[tag]
+            if queue and int(queue[0]["tlp"].requester_id) & 0xFF == func:
+                self.stale.extend(queue)
+                del self.host_cpl[tag]
+        return len(self.stale)
+
+    def stale_pop(self):
+        if not self.stale:
+            return None
+        item = self.stale.pop(0)
+        return self.protect(item["tlp"], item["stream"])
+
+    def tx_exhausted(self, s):
+        """After the all-ones counter of a sub-stream of s, any queued request of
+        a function bound to s may be discarded before counter assignment, and the
+        stream may fail at any time, so DMA may end with SLVERR."""
+        self.exhausted.add(s)
+        for f in range(self.p.func_n):
+            if self.ep.protection(f) == s:
+                for record in self.dma_order.get("w", []):
+                    if record["func"] == f and not record["b_done"]:
+                        record["optional"] = True
+                        record["resp"] = None
+                for record in self.dma_order.get("r", []):
+                    if record["func"] == f:
+                        record["lenient"] = True
 
     def host_cpl_take(self, tag, bad_tag=False, stream=None, clear=False, garbage=False):
         item = self.host_cpl[tag][0] if tag is not None else self.last_taken
@@ -710,6 +794,7 @@ class Environment:
         if not int(tlp.attr) & 2:
             mrd["pseq"] = self.posted_delivered
         mrd["got"] = mrd.get("got", 0) + len(tlp.data)
+        mrd["last_ident"] = disp.ident
         if tlp.status != tlps.CPL_SC:
             mrd["failed"] = True
 
@@ -740,6 +825,9 @@ class Environment:
                            "DMA read data passed a posted write (B %d of %d)"
                            % (self.mmio_b_done, mrd.get("pseq", 0)))
                 off = lo - mrd["addr"]
+                if off < bb and not mrd.get("released") and "last_ident" in mrd:
+                    mrd["released"] = True
+                    self.release_latency(mrd["last_ident"], self.now, "DMA read data")
                 expect = int.from_bytes(mrd["data"][off:off + bb], "little")
                 self.check(resp == RESP_OKAY, "DMA R resp %d at %#x" % (resp, lo))
                 self.check(data == expect, "DMA R data at %#x differs" % lo)
@@ -824,6 +912,18 @@ class Environment:
         if disp is None or disp.tlp is None:
             return entry.get("kind", "?")
         return "%s %s func %s" % (tlps.kind(disp.tlp), disp.action, disp.func)
+
+    def latency_table(self):
+        """Worst receive release per TLP kind and payload size, and its spread."""
+        if not self.latency_size:
+            return "no samples"
+        spread = {}
+        for value in self.latency_size.values():
+            spread[value] = spread.get(value, 0) + 1
+        worst = max(self.latency_size.items(), key=lambda item: item[1])
+        return "max %d (%s %d bytes) over %d sizes, cycles:count %s" % (
+            worst[1], worst[0][0], worst[0][1], len(self.latency_size),
+            " ".join("%d:%d" % (v, spread[v]) for v in sorted(spread)))
 
     def latency_summary(self):
         rx, tx = self.latency["rx"], self.latency["tx"]
