@@ -49,6 +49,10 @@ module spk_top_chk #(
     input logic [         1:0] s_dma_bresp,
     input logic                s_dma_bvalid,
     input logic                s_dma_bready,
+    input logic [         3:0] s_dma_arid,
+    input logic [         7:0] s_dma_aruser,
+    input logic                s_dma_arvalid,
+    input logic                s_dma_arready,
     input logic [         3:0] s_dma_rid,
     input logic [  DATA_W-1:0] s_dma_rdata,
     input logic [         1:0] s_dma_rresp,
@@ -168,6 +172,97 @@ module spk_top_chk #(
   assert property (@(posedge clk) disable iff (rst)
                    ((~scrub_req & $past(scrub_req)) & ~$past(scrub_ack)) == '0) else fail("a_scrub_fall");
   a_msix_idle : assert property (@(posedge clk) disable iff (rst) !s_msix_ready) else fail("a_msix_idle");
+
+  // --------------------------------------------------------------------------
+  // Fence after a locked-field write
+  // --------------------------------------------------------------------------
+  // The testbench marks the cycle in which the last beat of a write that
+  // fenced a function was accepted. From 8 cycles later no new request of that
+  // function is first offered at m_tx other than as a discard TLP, and no R
+  // beat of its reads first offered at s_dma carries data or OKAY.
+  localparam int FENCE_DELAY = 8;
+  localparam int ID_N = 16;
+
+  longint unsigned clock_count = 0;
+  longint unsigned fence_from[FUNC_N];
+  bit [FUNC_N-1:0] fence_armed = '0;
+  int unsigned fence_marks = 0;
+
+  always @(posedge clk) begin
+    clock_count <= clock_count + 1;
+    if (rst) fence_armed <= '0;
+  end
+
+  function automatic void mark_fence(input int func, input longint unsigned accepted);
+    if (func < FUNC_N && !fence_armed[func]) begin
+      fence_armed[func] = 1'b1;
+      fence_from[func] = accepted + FENCE_DELAY;
+      fence_marks++;
+    end
+  endfunction
+
+  function automatic void clear_fence(input int func);
+    if (func < FUNC_N) fence_armed[func] = 1'b0;
+  endfunction
+
+  function automatic bit fenced_now(input int func);
+    return func < FUNC_N && fence_armed[func] && clock_count >= fence_from[func];
+  endfunction
+
+  // New request of a fenced function at a segment start, not a discard TLP
+  logic tx_first_offer;
+  logic tx_fenced_request;
+  logic was_tx_held;
+  always @(posedge clk) was_tx_held <= m_tx_valid && !m_tx_ready;
+  assign tx_first_offer = m_tx_valid && !was_tx_held;
+
+  always_comb begin
+    tx_fenced_request = 1'b0;
+    for (int seg = 0; seg < SEG_N; seg++) begin
+      logic [255:0] segment;
+      int base;
+      logic [7:0] fmt_type;
+      logic discard;
+      segment = m_tx_data[256*seg+:256];
+      base = segment[7:0] == 8'h9E ? 3 : 0;
+      discard = base != 0 && segment[20];
+      fmt_type = segment[32*base+:8];
+      if (m_tx_sop[seg] && fmt_type[4:0] == 5'b00000 && !discard
+          && fenced_now(int'(segment[32*(base+1)+8+:8])))
+        tx_fenced_request = 1'b1;
+    end
+  end
+
+  a_fence_tx :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   !(tx_first_offer && tx_fenced_request)) else fail("a_fence_tx");
+
+  // Function of each read burst, in AXI order per ID
+  int ar_func[ID_N][$];
+  int r_func;
+  logic r_first_offer;
+  logic was_r_held;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int id = 0; id < ID_N; id++) ar_func[id].delete();
+    end else begin
+      if (s_dma_arvalid && s_dma_arready) ar_func[s_dma_arid].push_back(int'(s_dma_aruser));
+      if (s_dma_rvalid && s_dma_rready && s_dma_rlast && ar_func[s_dma_rid].size() != 0)
+        void'(ar_func[s_dma_rid].pop_front());
+    end
+    was_r_held <= s_dma_rvalid && !s_dma_rready;
+  end
+
+  always_comb begin
+    r_func = FUNC_N;
+    if (ar_func[s_dma_rid].size() != 0) r_func = ar_func[s_dma_rid][0];
+  end
+  assign r_first_offer = s_dma_rvalid && !was_r_held;
+
+  a_fence_r :
+  assert property (@(posedge clk) disable iff (rst)
+                   r_first_offer && fenced_now(r_func) |-> s_dma_rresp == 2 && s_dma_rdata == '0) else fail("a_fence_r");
 
 endmodule
 

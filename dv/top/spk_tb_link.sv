@@ -72,6 +72,16 @@ module spk_tb_link
   bit rx_in_reset = 0;
   int credit_stall = 0;
 
+  // Beat number of the start and end of each TLP, for tests that need two
+  // TLPs to meet in one beat
+  int rx_beat_no = 0;
+  int rx_start_beat[int];
+  int rx_end_beat[int];
+
+  // Functions fenced by a TLP whose last beat was accepted, and that cycle
+  int fence_func[$];
+  longint unsigned fence_cycle[$];
+
   function automatic void push(input string line);
     rx_item item;
     item = new(line);
@@ -133,6 +143,7 @@ module spk_tb_link
         rx_used_nph += current.nph;
         rx_used_npd += current.npd;
         sop[seg] = 1'b1;
+        rx_start_beat[current.ident] = rx_beat_no;
       end
       take = current.dws.size() - current_pos;
       if (take > SEG_DW) take = SEG_DW;
@@ -145,9 +156,11 @@ module spk_tb_link
         eop[seg] = 1'b1;
         ptr[3*seg+:3] = 3'(take - 1);
         pending_ends.push_back(current.ident);
+        rx_end_beat[current.ident] = rx_beat_no;
         current = null;
       end
     end
+    if (any) rx_beat_no++;
     s_rx_valid   <= any;
     s_rx_data    <= any ? data : {DATA_W{1'bx}};
     s_rx_sop     <= sop;
@@ -198,7 +211,14 @@ module spk_tb_link
 
       if (s_rx_valid && s_rx_ready) begin
         foreach (beat_ends[i]) begin
-          void'(py($sformatf("rx_done %0d %0d", beat_ends[i], cycle)));
+          string fenced;
+          string field[$];
+          fenced = py($sformatf("rx_done %0d %0d", beat_ends[i], cycle));
+          words(fenced, field);
+          for (int k = 1; k < field.size(); k++) begin
+            fence_func.push_back(field[k].atoi());
+            fence_cycle.push_back(cycle);
+          end
           rx_sent++;
         end
         beat_ends.delete();
@@ -223,6 +243,14 @@ module spk_tb_link
   int free_kind[$];
   int free_amount[$];
   int tx_received = 0;
+
+  // Key-set changes of each stream, and those in a beat that carries the tail
+  // of the previous TLP of the stream
+  int tx_set_last[int];
+  int tx_set_changes = 0;
+  int tx_set_changes_shared = 0;
+  int tx_seg_stream[2];
+  int tx_seg_set[2];
 
   function automatic void tx_flush();
     tx_dws.delete();
@@ -263,6 +291,40 @@ module spk_tb_link
     longint modulus;
     modulus = longint'(1) << bits;
     return ((limit - (used + need)) % modulus + modulus) % modulus <= (modulus >> 1);
+  endfunction
+
+  // Stream and key set of the TLP open at each segment, -1 when clear
+  int tx_open_stream = -1;
+  int tx_open_set = -1;
+
+  function automatic void key_set_watch();
+    int ended_stream;
+    for (int seg = 0; seg < SEG_N; seg++) begin
+      logic [255:0] segment;
+      segment = m_tx_data[256*seg+:256];
+      ended_stream = -1;
+      if (m_tx_sop[seg]) begin
+        if (segment[7:0] == 8'h9E) begin
+          int stream, set;
+          stream = int'(segment[15:8]);
+          set = int'(segment[21]);
+          if (tx_set_last.exists(stream) && tx_set_last[stream] != set) begin
+            tx_set_changes++;
+            // the previous TLP of the stream ended in an earlier segment of this beat
+            if (seg > 0 && tx_seg_stream[seg-1] == stream && tx_seg_set[seg-1] != set)
+              tx_set_changes_shared++;
+          end
+          tx_set_last[stream] = set;
+          tx_open_stream = stream;
+          tx_open_set = set;
+        end else begin
+          tx_open_stream = -1;
+          tx_open_set = -1;
+        end
+      end
+      tx_seg_stream[seg] = m_tx_eop[seg] ? tx_open_stream : -1;
+      tx_seg_set[seg] = tx_open_set;
+    end
   endfunction
 
   always_comb begin
@@ -314,6 +376,7 @@ module spk_tb_link
 
       if (m_tx_valid && m_tx_ready) begin
         tx_offering = 0;
+        key_set_watch();
         for (int seg = 0; seg < SEG_N; seg++) begin
           logic [255:0] segment;
           int last;

@@ -376,6 +376,21 @@ module tb;
   end
 
   // --------------------------------------------------------------------------
+  // Fences and MMIO requests per function
+  // --------------------------------------------------------------------------
+  int mmio_aw_count[FUNC_N];
+  int mmio_ar_count[FUNC_N];
+
+  always @(posedge clk) begin
+    while (u_link.fence_func.size() != 0)
+      u_dut.u_top_chk.mark_fence(u_link.fence_func.pop_front(), u_link.fence_cycle.pop_front());
+    if (m_mmio_awvalid && m_mmio_awready && m_mmio_awuser < FUNC_N)
+      mmio_aw_count[m_mmio_awuser]++;
+    if (m_mmio_arvalid && m_mmio_arready && m_mmio_aruser < FUNC_N)
+      mmio_ar_count[m_mmio_aruser]++;
+  end
+
+  // --------------------------------------------------------------------------
   // Link trace
   // --------------------------------------------------------------------------
   bit trace = 0;
@@ -478,11 +493,13 @@ module tb;
   // Firmware command with the model's expected status
   string cmd_expected;
   int cmd_op;
+  int cmd_func;
 
   task automatic fw_cmd_issue(input int op, input int func, input int stream = 0,
                               input int key_set = 0, input string extra = "");
     cmd_expected = py($sformatf("cmd %0d %0d %0d %0d %s", op, func, stream, key_set, extra));
     cmd_op = op;
+    cmd_func = func;
     apb_write(REG_CMD, 32'(op) | 32'(func) << 8 | 32'(stream) << 16 | 32'(key_set) << 24);
   endtask
 
@@ -498,6 +515,8 @@ module tb;
     check(status[7:4] == cmd_expected.atoi() && status[11:8] == cmd_op,
           $sformatf("command %0d ended with status %0d, expected %s", cmd_op, status[7:4],
                     cmd_expected));
+    // UNLOCK lowers the fence, so the fence checker lets the function go again
+    if (cmd_op == OP_UNLOCK && status[7:4] == 0) u_dut.u_top_chk.clear_fence(cmd_func);
   endtask
 
   task automatic fw_cmd(input int op, input int func, input int stream = 0, input int key_set = 0,
@@ -618,6 +637,7 @@ module tb;
 
   `include "spk_tb_tests.svh"
   `include "spk_tb_perf.svh"
+  `include "spk_tb_tests_lock.svh"
 
   initial begin
     void'(spk_py($sformatf("0 init %s %0d", BUILD, seed)));
