@@ -705,6 +705,6 @@ task automatic run_test(input string name);
     "top-enum-sim": test_enum();
     "top-mmio-small": test_mmio_clear();
     "top-perf-posted", "top-perf-cpl", "top-perf-mixed", "top-perf-events": run_perf(name);
-    default: check(0, $sformatf("unknown test %s", name));
+    default: run_test_lock(name);
   endcase
 endtask

@@ -10,7 +10,7 @@ TOP_TB_FILES := $(TOP_DIR)/spk_tb_pkg.sv $(TOP_DIR)/spk_tb_link.sv $(TOP_DIR)/sp
                 $(TOP_DIR)/spk_tb_dma.sv $(TOP_DIR)/spk_tb_apb.sv $(TOP_DIR)/tb_spk_top.sv \
                 dv/checkers/spk_top_chk.sv
 TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_perf.svh \
-                $(TOP_DIR)/spk_tb_bridge.c $(TOP_DIR)/spk_tb_opt.mk
+                $(TOP_DIR)/spk_tb_tests_lock.svh $(TOP_DIR)/spk_tb_bridge.c $(TOP_DIR)/spk_tb_opt.mk
 
 PY_CFLAGS  := $(shell python3-config --includes)
 PY_LDFLAGS := $(shell python3-config --embed --ldflags)
@@ -89,6 +89,17 @@ TOP_CASES := \
     top-perf-cpl:large:42:400000 \
     top-perf-mixed:large:43:170000 \
     top-perf-events:large:44:150000
+
+# Lock, fence and key-set cases, and the receive release sweep
+TOP_CASES += \
+    top-keyset-beat:large:41:400000 \
+    top-lock-beat:large:42:400000 \
+    top-tag-fail:large:43:400000 \
+    top-counter-queue:large:44:400000 \
+    top-flr-reassign:large:45:800000 \
+    top-fence-write:large:46:400000 \
+    top-rx-latency:large:47:400000 \
+    top-rx-latency-small:small:48:400000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
