@@ -475,6 +475,10 @@ class Endpoint:
                     completer, tlp.requester_id, tlp.tag, tlps.CPL_UR,
                     tlp.get_be_byte_count() or 1, addr & 0x7F, attr=tlp.attr, tc=tlp.tc)
                 result.completion_stream = self.protection(f) if f is not None else None
+                # The model applies LOCK when it is issued, but the function
+                # stays unbound, so clear, until the wait for quiescence ends
+                if f in waiting and self.state[f] == LOCKED:
+                    result.completion_stream = None
                 result.lower_alt = (addr + tlp.get_first_be_offset()) & 0x7F
             return result
 

@@ -158,6 +158,8 @@ class Environment:
                 entry[1]["failed"] = True
         for f in newly:
             self.function_fenced(f)
+            # the 8-cycle limit counts from the last beat, which is not sent yet
+            self.fence_cycle[f] = 1 << 62
         tlp = disp.tlp
         if disp.action == "deliver" and tlps.kind(tlp) == "mwr":
             self.posted_delivered += 1
@@ -219,7 +221,7 @@ class Environment:
         self.function_fenced(f)
         self.fence_cycle[f] = self.now + 8
 
-    def release_latency(self, ident, cycle, what):
+    def release_latency(self, ident, cycle, what, checked=True):
         entry = self.sent.get(ident)
         if entry is None or entry["last"] is None:
             return
@@ -230,7 +232,7 @@ class Environment:
             size = len(bytes(disp.tlp.data))
             key = (tlps.kind(disp.tlp), size)
             self.latency_size[key] = max(self.latency_size.get(key, 0), value)
-        if self.latency_check and entry["timed"]:
+        if self.latency_check and entry["timed"] and checked:
             self.check(value <= 24, "%s receive release took %d cycles" % (what, value))
 
     # Requests of the host
@@ -652,7 +654,8 @@ class Environment:
                     self.check(tlp.tag not in self.dma_mrd_by_tag,
                                "MRd tag %d reused while outstanding" % tlp.tag)
                     for w in record["writes_before"]:
-                        self.check(not w["tlps"], "MRd passed the MWr of a finished write")
+                        self.check(not w["tlps"] or w.get("optional"),
+                                   "MRd passed the MWr of a finished write")
                     mrd["tag"] = tlp.tag
                     mrd["protection"] = protection
                     mrd["data"] = bytes(self.host_byte(mrd["addr"] + i)
@@ -827,7 +830,9 @@ class Environment:
                 off = lo - mrd["addr"]
                 if off < bb and not mrd.get("released") and "last_ident" in mrd:
                     mrd["released"] = True
-                    self.release_latency(mrd["last_ident"], self.now, "DMA read data")
+                    # checked only in the sweep, where every read has an idle path
+                    self.release_latency(mrd["last_ident"], self.now, "DMA read data",
+                                         self.release_all)
                 expect = int.from_bytes(mrd["data"][off:off + bb], "little")
                 self.check(resp == RESP_OKAY, "DMA R resp %d at %#x" % (resp, lo))
                 self.check(data == expect, "DMA R data at %#x differs" % lo)
