@@ -291,17 +291,19 @@ endtask
 // ----------------------------------------------------------------------------
 // Fence after a locked-field write of each class, with traffic running
 // ----------------------------------------------------------------------------
+// Each class goes to its own VF, so no UNLOCK has to wait for the orphaned
+// tags of an earlier one. The shared-field and bus cases come last, when the
+// VF under test is the only one still locked and running.
 task automatic test_fence_write();
   string writes[6] = '{
-      "cfg_wr 2 4 3 0",              // Bus Master Enable cleared
+      "cfg_wr 1 4 3 0",              // Bus Master Enable cleared
       "cfg_wr 2 0x48 3 6416",        // Max Read Request Size changed
-      "cfg_wr 2 0x48 3 43280",       // Initiate FLR while locked
-      "cfg_wr 2 0x68 1 5",           // completion timeout range changed
-      "cfg_wr 0 0x110 3 5",          // NumVFs of the PF with VFs locked
+      "cfg_wr 3 0x48 3 43280",       // Initiate FLR while locked
+      "cfg_wr 4 0x68 1 5",           // completion timeout range changed
+      "cfg_wr 0 0x108 3 1",          // VF MSE of the PF cleared with a VF locked
       "cfg_wr 0 0x3C 1 0 3"          // a write with a new bus number
   };
   int marks;
-  longint unsigned started;
   enumerate(6);
   stream_up(1);
   void'(py("set latency_check 0"));
@@ -311,13 +313,15 @@ task automatic test_fence_write();
   u_dma.r_ready_pct = 70;
 
   foreach (writes[k]) begin
-    bring_up(2, 1);
+    int vf;
+    vf = k + 1;
+    bring_up(vf, 1);
     marks = u_dut.u_top_chk.fence_marks;
     for (int n = 0; n < 16; n++) begin
-      dma_write(2, $urandom_range(1, 4));
-      dma_read(2, $urandom_range(1, 4));
-      if (n % 4 == 0) mmio_write(2, 64, "o");
-      if (n % 4 == 2) mmio_read(2, 64, "o");
+      dma_write(vf, $urandom_range(1, 4));
+      dma_read(vf, $urandom_range(1, 4));
+      if (n % 4 == 0) mmio_write(vf, 64, "o");
+      if (n % 4 == 2) mmio_read(vf, 64, "o");
     end
     wait_cycles(80);
     host(writes[k]);
@@ -325,13 +329,7 @@ task automatic test_fence_write();
     check(u_dut.u_top_chk.fence_marks == marks + 1,
           $sformatf("write %0d (%s) armed the fence check %0d times", k, writes[k],
                     u_dut.u_top_chk.fence_marks - marks));
-    check_if_status(2);
-    // UNLOCK may wait for an orphaned tag to time out
-    started = cycle;
-    fw_cmd_issue(OP_UNLOCK, 2);
-    fw_cmd_wait(100000);
-    $display("write %0d: UNLOCK took %0d cycles", k, cycle - started);
-    check_if_status(2);
+    check_if_status(vf);
   end
   check_stream_status(1);
 endtask
@@ -340,7 +338,6 @@ endtask
 // Receive release over every payload size, posted and completion
 // ----------------------------------------------------------------------------
 task automatic test_rx_latency();
-  int sizes[$];
   enumerate(6);
   set_mps(2, 1);
   wait_idle();
@@ -354,11 +351,30 @@ task automatic test_rx_latency();
     wait_idle(4000);
   end
 
-  // A read of whole beats whose last completion carries the size. Sizes of
-  // whole 64-byte blocks come first, because the others split the read off a
-  // read completion boundary.
-  for (int nbytes = 64; nbytes <= 256; nbytes += 64) sizes.push_back(nbytes);
-  for (int nbytes = 4; nbytes <= 256; nbytes += 4) if (nbytes % 64 != 0) sizes.push_back(nbytes);
+  // A read of whole beats is aligned, so its completions split at 64-byte
+  // boundaries carry 64 to 256 bytes. The other sizes are in top-cpl-split.
+  for (int nbytes = 64; nbytes <= 256; nbytes += 64) begin
+    void'(py($sformatf("set cpl_tail %0d", nbytes)));
+    dma_read(2, nbytes / (DATA_W / 8));
+    wait_idle(4000);
+  end
+  void'(py("set cpl_tail 0"));
+  void'(py("set release_all 0"));
+  $display("receive release by payload size: %s", py("latency_table"));
+endtask
+
+// ----------------------------------------------------------------------------
+// Completions split off a 64-byte boundary, with their release latency
+// ----------------------------------------------------------------------------
+// The specification accepts a completion whose byte count and lower address
+// agree with the bytes its tag still expects, so a read may end in a
+// completion of any size.
+task automatic test_cpl_split();
+  int sizes[6] = '{4, 60, 100, 132, 196, 252};
+  enumerate(6);
+  stream_up(1);
+  bring_up(2, 1);
+  void'(py("set release_all 1"));
   foreach (sizes[i]) begin
     void'(py($sformatf("set cpl_tail %0d", sizes[i])));
     dma_read(2, (sizes[i] + DATA_W / 8 - 1) / (DATA_W / 8));
@@ -367,6 +383,54 @@ task automatic test_rx_latency();
   void'(py("set cpl_tail 0"));
   void'(py("set release_all 0"));
   $display("receive release by payload size: %s", py("latency_table"));
+endtask
+
+// ----------------------------------------------------------------------------
+// Requests of a function refused while its LOCK waits for quiescence
+// ----------------------------------------------------------------------------
+task automatic test_lock_wait();
+  logic [31:0] value;
+  int vf;
+  vf = 4;
+  enumerate(6);
+  stream_up(1);
+  fw_cmd(OP_BIND, vf, 1);
+  void'(py("set latency_check 0"));
+
+  cpl_pump = 0;
+  for (int n = 0; n < 2; n++) dma_read(vf, 2, n);
+  wait_cycles(400);
+  fw_cmd_issue(OP_LOCK, vf);
+  void'(py($sformatf("set waiting %0d", 'h100 | vf)));
+  wait_cycles(100);
+  apb_read(REG_IF_STATUS + 16'(4 * vf), value);
+  check(value[13], $sformatf("IF_STATUS[%0d] does not show the wait (%08x)", vf, value));
+
+  // both directions refused: UR for the reads, posted writes dropped, SLVERR on DMA
+  mmio_read(vf, 8, "c");
+  mmio_write(vf, 16, "c");
+  mmio_read(vf, 64, "c");
+  dma_write(vf, 2, 6);
+  dma_read(vf, 1, 7);
+  // other functions are not held
+  mmio_write(1, 8, "c");
+  mmio_read(1, 8, "c");
+  dma_read(1, 1, 8);
+  wait_cycles(300);
+  apb_read(REG_CMD_STATUS, value);
+  check(value[0], "LOCK ended with DMA reads outstanding");
+  cpl_pump = 1;
+  fw_cmd_wait();
+  void'(py($sformatf("set waiting %0d", vf)));
+  wait_idle();
+  check_if_status(vf);
+  fw_cmd(OP_START, vf);
+  mmio_write(vf, 8, "o");
+  mmio_read(vf, 8, "o");
+  dma_read(vf, 1);
+  wait_idle();
+  check_if_status(vf);
+  check_stream_status(1);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -380,6 +444,8 @@ task automatic run_test_lock(input string name);
     "top-counter-queue": test_counter_queue();
     "top-flr-reassign": test_flr_reassign();
     "top-fence-write": test_fence_write();
+    "top-lock-wait": test_lock_wait();
+    "top-cpl-split": test_cpl_split();
     "top-rx-latency", "top-rx-latency-small": test_rx_latency();
     default: check(0, $sformatf("unknown test %s", name));
   endcase

@@ -90,16 +90,20 @@ TOP_CASES := \
     top-perf-mixed:large:43:170000 \
     top-perf-events:large:44:150000
 
-# Lock, fence and key-set cases, and the receive release sweep
+# Lock, fence and key-set cases, and the receive release sweep. Those that
+# fail against the design today are bounded by the cycles of their failing
+# run (top-flr-reassign waits for a completion timeout and its hold).
 TOP_CASES += \
-    top-keyset-beat:large:41:400000 \
-    top-lock-beat:large:42:400000 \
-    top-tag-fail:large:43:400000 \
-    top-counter-queue:large:44:400000 \
-    top-flr-reassign:large:45:800000 \
-    top-fence-write:large:46:400000 \
-    top-rx-latency:large:47:400000 \
-    top-rx-latency-small:small:48:400000
+    top-keyset-beat:large:41:18000 \
+    top-lock-beat:large:42:6000 \
+    top-tag-fail:large:43:10000 \
+    top-counter-queue:large:44:17000 \
+    top-flr-reassign:large:45:300000 \
+    top-fence-write:large:46:80000 \
+    top-lock-wait:large:49:9000 \
+    top-rx-latency:large:47:30000 \
+    top-cpl-split:large:50:60000 \
+    top-rx-latency-small:small:48:30000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
