@@ -235,7 +235,8 @@ module spk_top_chk #(
 
   a_fence_tx :
   assert property (@(posedge clk) disable iff (in_reset)
-                   !(tx_first_offer && tx_fenced_request)) else fail("a_fence_tx");
+                   !(tx_first_offer && tx_fenced_request))
+  else fail($sformatf("a_fence_tx (cycle %0d)", clock_count));
 
   // Function of each read burst, in AXI order per ID
   int ar_func[ID_N][$];
@@ -262,7 +263,9 @@ module spk_top_chk #(
 
   a_fence_r :
   assert property (@(posedge clk) disable iff (rst)
-                   r_first_offer && fenced_now(r_func) |-> s_dma_rresp == 2 && s_dma_rdata == '0) else fail("a_fence_r");
+                   r_first_offer && fenced_now(r_func) |-> s_dma_rresp == 2 && s_dma_rdata == '0)
+  else fail($sformatf("a_fence_r (function %0d, ID %0d, resp %0d, cycle %0d, fence from %0d)",
+                      r_func, s_dma_rid, s_dma_rresp, clock_count, fence_from[r_func]));
 
 endmodule
 
