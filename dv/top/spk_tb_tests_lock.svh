@@ -325,7 +325,7 @@ task automatic test_fence_write();
     end
     wait_cycles(80);
     host(writes[k]);
-    wait_idle(60000);
+    wait_idle(20000);
     check(u_dut.u_top_chk.fence_marks == marks + 1,
           $sformatf("write %0d (%s) armed the fence check %0d times", k, writes[k],
                     u_dut.u_top_chk.fence_marks - marks));
