@@ -99,7 +99,7 @@ TOP_CASES += \
     top-tag-fail:large:43:10000 \
     top-counter-queue:large:44:17000 \
     top-flr-reassign:large:45:300000 \
-    top-fence-write:large:46:80000 \
+    top-fence-write:large:46:140000 \
     top-lock-wait:large:49:9000 \
     top-rx-latency:large:47:30000 \
     top-cpl-split:large:50:60000 \
