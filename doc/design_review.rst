@@ -102,8 +102,8 @@ parentheses is the run inside it.
      - high
      - None within the requirements, because the port width is theirs. The
        miss is listed as a known issue.
-     - Not yet written: no top-level performance test over 20,000 TLPs
-       exists.
+     - ``make test-top-perf-posted`` (85.5% of receive beats idle, listed
+       as a known issue), ``make test-top-perf-cpl`` (completions).
    * - 10
      - Fixed bank alternation in the completion buffer delays release past 24
        cycles and cannot absorb back-to-back 64-byte completions.
@@ -117,7 +117,7 @@ parentheses is the run inside it.
        cycle.
      - medium
      - Routing takes two cycles, the write filter in the first.
-     - ``make synth`` (router estimate +2 ps at 2,083 ps),
+     - ``make synth`` (router estimate +243 ps at 2,083 ps),
        ``make test-rx_router`` (locked-field write and stream write to one
        function in one beat).
 
@@ -295,3 +295,72 @@ The proofs of ``make formal`` found the faults below.
        as a repeat. It now takes each pair where its counter is assigned.
      - ``make formal-counter-once`` (bounded to depth 18), ``make test-tx_stream``
        (exhaust_b2b).
+
+5 Synthesis and timing review
+=============================
+
+A synthesis run of every unit at 2,083 ps and a reading of the RTL found the
+cases below. Figures are layout estimates at the slow corner from
+``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The receive expected-counter table held 8,192 bits of flops, over the
+       4,096-bit limit of synthesis, so neither the receive engine nor the
+       top could be synthesized.
+     - high
+     - Both counter tables sit in a 1R1W register file behind
+       ``spk_ram_1r1w``, with a bypass for back-to-back TLPs of one
+       sub-stream, and the key-load counter start shares the write port.
+     - ``make synth-spk_rx_stream``, ``make synth-spk_tx_stream`` (both
+       complete), ``make test-rx_stream``, ``make test-tx_stream``.
+   * - 2
+     - The GCM input stage missed 2,083 ps by 256 ps, and several units met
+       it by less than 20 ps, which leaves placement no room.
+     - high
+     - The input stage and counter issue of the GCM datapath, the router's
+       VF window, the parser's size decode, the interface command select, the
+       key load's hash round and the transmit FIFO bypass were restructured.
+       The GCM datapath still misses by 42 ps and several units have less
+       than the 100 ps margin, as the README lists.
+     - ``make synth``, ``make test-gcm`` (throughput kept).
+   * - 3
+     - Receive release took 25 to 27 cycles against the limit of 24.
+     - high
+     - The GCM descriptor and the first round-key reads are issued from the
+       parser's beat while the router works, and the checks finish in
+       parallel and cancel the message. Posted writes now take 23 or 24
+       cycles. Completions still take 26 to 28 cycles.
+     - ``make test-top-rx-latency``, ``make test-top-rx-latency-small``
+       (both fail on completions, listed as known issues).
+   * - 4
+     - The receive engine split a beat into two cycles whenever a TLP tail
+       and the next head met in it, so any odd frame cost a link cycle.
+     - medium
+     - A tail and a head that fills no row share one GCM beat, and the posted
+       buffer is two banks by row parity. Beats where two TLPs end or a frame
+       is cut still split.
+     - ``make test-rx_stream-rate`` (fails, listed as a known issue).
+   * - 5
+     - Synthesis warned of reads past the end of a vector, a function reading
+       module nets and a case decided by an unknown value, where simulation
+       and the netlist can differ.
+     - medium
+     - Each place was rewritten, and ``make elab`` now fails on these
+       warning classes.
+     - ``make elab``.
+   * - 6
+     - The receive beat decode used 32-bit integer arithmetic per DW with
+       negative bases, which is hard to review and gives wide adders.
+     - low
+     - The decode uses sized positions, a header record function and
+       per-context lane runs.
+     - ``make test-rx_stream``.
