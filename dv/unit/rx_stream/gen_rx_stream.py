@@ -554,8 +554,20 @@ def scenario_rate(case, count):
                  length=rng.randrange(1, 65), relaxed=rng.randrange(2))
 
 
+def scenario_cpl_rate(case, count):
+    """256-byte completions on every stream, back to back, as the completions
+    of DMA reads arrive at full rate."""
+    rng = case.rng
+    streams = list(range(case.cfg["stream_n"]))
+    setup_streams(case, streams)
+    for _ in range(count):
+        case.tlp(KIND_CPLD, stream=rng.choice(streams), kset=rng.randrange(2),
+                 length=64, relaxed=rng.randrange(2))
+
+
 SCENARIOS = {
     "rate": (scenario_rate, 2000),
+    "cpl_rate": (scenario_cpl_rate, 1000),
     "malformed": (scenario_malformed, 200),
     "slow": (scenario_slow, 150),
     "mixed": (scenario_mixed, 400),

@@ -86,7 +86,8 @@ test-rx_stream-gcm:
 	done
 
 # Throughput at full rate: posted writes and completions of every size on
-# every stream, back to back, with every ready high. No beat may be refused.
+# every stream, and 256-byte completions alone, back to back, with every
+# ready high. No beat may be refused.
 RX_STREAM_OPT_rate := +ready=100 +gcm_ready=100 +rate_check=1 +verilator+seed+9
 
 .PHONY: test-rx_stream-rate
@@ -94,17 +95,21 @@ test-rx_stream-rate:
 	@set -e; status=0; for b in large small; do \
 	  def=""; [ $$b = small ] && def="+define+SPK_SMALL"; \
 	  mkdir -p $(RX_STREAM_BUILD)/$$b; \
-	  $(PYTHON) $(RX_STREAM_DIR)/gen_rx_stream.py --build $$b --scenario rate \
-	    --seed 1 --out $(RX_STREAM_BUILD)/$$b/rate > /dev/null; \
+	  for c in rate cpl_rate; do \
+	    $(PYTHON) $(RX_STREAM_DIR)/gen_rx_stream.py --build $$b --scenario $$c \
+	      --seed 1 --out $(RX_STREAM_BUILD)/$$b/$$c > /dev/null; \
+	  done; \
 	  $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j 2 --x-initial unique \
 	    -I$(RTL_DIR) $$def --top-module tb_rx_stream -Mdir $(RX_STREAM_BUILD)/obj_$$b -o sim \
 	    $(RX_STREAM_SRC) > $(RX_STREAM_BUILD)/build_$$b.log 2>&1 || \
 	    { grep -E '%Error' $(RX_STREAM_BUILD)/build_$$b.log; exit 1; }; \
-	  $(RX_STREAM_BUILD)/obj_$$b/sim +case=$(RX_STREAM_BUILD)/$$b/rate \
-	    +name=rx_stream_$${b}_rate +verilator+rand+reset+2 $(RX_STREAM_OPT_rate) \
-	    > $(RX_STREAM_BUILD)/$$b/rate.log 2>&1 || status=1; \
-	  grep -E '^(latency|rate|FAIL|RESULT)' $(RX_STREAM_BUILD)/$$b/rate.log || \
-	    tail -n 30 $(RX_STREAM_BUILD)/$$b/rate.log; \
+	  for c in rate cpl_rate; do \
+	    $(RX_STREAM_BUILD)/obj_$$b/sim +case=$(RX_STREAM_BUILD)/$$b/$$c \
+	      +name=rx_stream_$${b}_$$c +verilator+rand+reset+2 $(RX_STREAM_OPT_rate) \
+	      > $(RX_STREAM_BUILD)/$$b/$$c.log 2>&1 || status=1; \
+	    grep -E '^(latency|rate|FAIL|RESULT)' $(RX_STREAM_BUILD)/$$b/$$c.log || \
+	      tail -n 30 $(RX_STREAM_BUILD)/$$b/$$c.log; \
+	  done; \
 	done; exit $$status
 
 UNIT_TESTS += test-rx_stream-rate
