@@ -353,6 +353,69 @@ module spk_rx_stream_in #(
   endfunction
 
   // --------------------------------------------------------------------------
+  // Input skid register
+  // --------------------------------------------------------------------------
+  // A stream TLP's first beat can enter the GCM only four cycles after its
+  // descriptor, one cycle after it reaches stage 1. The skid register takes
+  // the router's next beat during that wait so the link keeps its rate. Once
+  // full it stays full through back-to-back TLPs, and the first beat's wait
+  // is then already spent in it.
+  reg                        skid_valid_reg;
+  reg [          DATA_W-1:0] skid_data_reg;
+  reg [           SEG_N-1:0] skid_sop_reg;
+  reg [           SEG_N-1:0] skid_eop_reg;
+  reg [         3*SEG_N-1:0] skid_eop_ptr_reg;
+  reg [SEG_N*`SPK_HDR_W-1:0] skid_hdr_reg;
+  reg [           SEG_N-1:0] skid_bad_reg;
+  reg [         SEG_N*2-1:0] skid_disp_reg;
+  reg [         SEG_N*2-1:0] skid_dest_reg;
+  reg [    SEG_N*FUNC_W-1:0] skid_func_reg;
+  reg [     SEG_N*ROW_W-1:0] skid_cpl_row_reg;
+
+  wire                        in_valid = skid_valid_reg || rtr_valid;
+  wire [          DATA_W-1:0] in_data = skid_valid_reg ? skid_data_reg : rtr_data;
+  wire [           SEG_N-1:0] in_sop = skid_valid_reg ? skid_sop_reg : rtr_sop;
+  wire [           SEG_N-1:0] in_eop = skid_valid_reg ? skid_eop_reg : rtr_eop;
+  wire [         3*SEG_N-1:0] in_eop_ptr = skid_valid_reg ? skid_eop_ptr_reg : rtr_eop_ptr;
+  wire [SEG_N*`SPK_HDR_W-1:0] in_hdr = skid_valid_reg ? skid_hdr_reg : rtr_hdr;
+  wire [           SEG_N-1:0] in_bad = skid_valid_reg ? skid_bad_reg : rtr_bad;
+  wire [         SEG_N*2-1:0] in_disp = skid_valid_reg ? skid_disp_reg : rtr_disp;
+  wire [         SEG_N*2-1:0] in_dest = skid_valid_reg ? skid_dest_reg : rtr_dest;
+  wire [    SEG_N*FUNC_W-1:0] in_func = skid_valid_reg ? skid_func_reg : rtr_func;
+  wire [     SEG_N*ROW_W-1:0] in_cpl_row = skid_valid_reg ? skid_cpl_row_reg : rtr_cpl_row;
+
+  wire s1_free;
+  wire rtr_fire = rtr_valid && rtr_ready;
+
+  // the router's beat waits when stage 1 holds or the skid is ahead of it
+  wire skid_load = rtr_fire && (skid_valid_reg || !s1_free);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      skid_valid_reg <= 1'b0;
+    end else if (skid_load) begin
+      skid_valid_reg <= 1'b1;
+    end else if (s1_free) begin
+      skid_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (skid_load) begin
+      skid_data_reg    <= rtr_data;
+      skid_sop_reg     <= rtr_sop;
+      skid_eop_reg     <= rtr_eop;
+      skid_eop_ptr_reg <= rtr_eop_ptr;
+      skid_hdr_reg     <= rtr_hdr;
+      skid_bad_reg     <= rtr_bad;
+      skid_disp_reg    <= rtr_disp;
+      skid_dest_reg    <= rtr_dest;
+      skid_func_reg    <= rtr_func;
+      skid_cpl_row_reg <= rtr_cpl_row;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Header records per segment
   // --------------------------------------------------------------------------
   wire [REC_W-1:0] rec_new[0:SEG_N-1];
@@ -362,13 +425,13 @@ module spk_rx_stream_in #(
   generate
     for (g = 0; g < SEG_N; g = g + 1) begin : g_seg
       assign rec_new[g] = header_record(
-          rtr_hdr[g*HW+:HW],
-          rtr_disp[2*g+:2],
-          rtr_dest[2*g+:2],
-          rtr_func[g*FUNC_W+:FUNC_W],
-          rtr_cpl_row[g*ROW_W+:ROW_W]
+          in_hdr[g*HW+:HW],
+          in_disp[2*g+:2],
+          in_dest[2*g+:2],
+          in_func[g*FUNC_W+:FUNC_W],
+          in_cpl_row[g*ROW_W+:ROW_W]
       );
-      assign ctr_new[g] = header_counter(rtr_hdr[g*HW+:HW]);
+      assign ctr_new[g] = header_counter(in_hdr[g*HW+:HW]);
     end
   endgenerate
 
@@ -395,36 +458,36 @@ module spk_rx_stream_in #(
   wire [LANE_W-1:0] ctx_lanes     [0:1];
   wire [DATA_W-1:0] ctx_data      [0:1];
 
-  assign ctx_val[0]    = rtr_sop[0] || open_valid_reg;
-  assign ctx_new[0]    = rtr_sop[0];
-  assign ctx_rec_in[0] = rtr_sop[0] ? rec_new[0] : open_rec_reg;
-  assign ctx_first[0]  = rtr_sop[0] ? {POS_W{1'b0}} : open_pos_reg;
+  assign ctx_val[0]    = in_sop[0] || open_valid_reg;
+  assign ctx_new[0]    = in_sop[0];
+  assign ctx_rec_in[0] = in_sop[0] ? rec_new[0] : open_rec_reg;
+  assign ctx_first[0]  = in_sop[0] ? {POS_W{1'b0}} : open_pos_reg;
   assign ctx_lanes[0]  = BEAT_LANES;
-  assign ctx_data[0]   = rtr_data;
+  assign ctx_data[0]   = in_data;
 
   generate
     if (SEG_N > 1) begin : g_two_seg
-      assign ctx_end[0] = rtr_eop[0] || rtr_eop[1];
-      assign ctx_bad_in[0] = rtr_eop[0] ? rtr_bad[0] : rtr_bad[1];
-      assign ctx_start_seg[0] = rtr_eop[0];
-      assign ctx_last[0] = rtr_eop[0] ? pointer_lane(rtr_eop_ptr[2:0]) :
-          rtr_eop[1] ? SEG1_FIRST + pointer_lane(rtr_eop_ptr[5:3]) : {LDW{1'b1}};
+      assign ctx_end[0] = in_eop[0] || in_eop[1];
+      assign ctx_bad_in[0] = in_eop[0] ? in_bad[0] : in_bad[1];
+      assign ctx_start_seg[0] = in_eop[0];
+      assign ctx_last[0] = in_eop[0] ? pointer_lane(in_eop_ptr[2:0]) :
+          in_eop[1] ? SEG1_FIRST + pointer_lane(in_eop_ptr[5:3]) : {LDW{1'b1}};
 
-      assign ctx_val[1] = rtr_sop[1];
-      assign ctx_new[1] = rtr_sop[1];
+      assign ctx_val[1] = in_sop[1];
+      assign ctx_new[1] = in_sop[1];
       assign ctx_rec_in[1] = rec_new[1];
       assign ctx_first[1] = {POS_W{1'b0}};
-      assign ctx_end[1] = rtr_eop[1];
-      assign ctx_bad_in[1] = rtr_bad[1];
+      assign ctx_end[1] = in_eop[1];
+      assign ctx_bad_in[1] = in_bad[1];
       assign ctx_start_seg[1] = 1'b1;
-      assign ctx_last[1] = rtr_eop[1] ? pointer_lane(rtr_eop_ptr[5:3]) : SEG1_FIRST - 1'b1;
+      assign ctx_last[1] = in_eop[1] ? pointer_lane(in_eop_ptr[5:3]) : SEG1_FIRST - 1'b1;
       assign ctx_lanes[1] = SEG1_LANES;
-      assign ctx_data[1] = rtr_data >> (32 * SEG_DW);
+      assign ctx_data[1] = in_data >> (32 * SEG_DW);
     end else begin : g_one_seg
-      assign ctx_end[0] = rtr_eop[0];
-      assign ctx_bad_in[0] = rtr_eop[0] && rtr_bad[0];
-      assign ctx_start_seg[0] = rtr_eop[0];
-      assign ctx_last[0] = rtr_eop[0] ? pointer_lane(rtr_eop_ptr[2:0]) : {LDW{1'b1}};
+      assign ctx_end[0] = in_eop[0];
+      assign ctx_bad_in[0] = in_eop[0] && in_bad[0];
+      assign ctx_start_seg[0] = in_eop[0];
+      assign ctx_last[0] = in_eop[0] ? pointer_lane(in_eop_ptr[2:0]) : {LDW{1'b1}};
 
       assign ctx_val[1] = 1'b0;
       assign ctx_new[1] = 1'b0;
@@ -537,7 +600,7 @@ module spk_rx_stream_in #(
   // Prefix DW0 with the discard flag cleared replaces the low counter DW, so
   // the AAD is one contiguous run from lane 2.
   wire [DATA_W-1:0] beat_data = put_dw(
-      put_dw(rtr_data, c_start[0], AAD_LANE0, c_iv[0][31:0]), c_start[1], AAD_LANE1, c_iv[1][31:0]
+      put_dw(in_data, c_start[0], AAD_LANE0, c_iv[0][31:0]), c_start[1], AAD_LANE1, c_iv[1][31:0]
   );
 
   wire open_second = ctx_val[1] && !ctx_end[1];
@@ -701,11 +764,11 @@ module spk_rx_stream_in #(
   wire ph_short = (ph_c0 && s1_cshort_reg[0]) || (ph_c1 && s1_cshort_reg[1]);
   wire [10:0] ph_rem = ph_c1 && s1_cshort_reg[1] ? s1_crem_reg[1] : s1_crem_reg[0];
   wire pad_last = pad_reg && (pad_rem_reg <= DW_N[10:0]);
-  wire s1_free = !s1_valid_reg || (beat_fire && !pad_reg && last_phase && !ph_short) ||
+  assign s1_free = !s1_valid_reg || (beat_fire && !pad_reg && last_phase && !ph_short) ||
       (beat_fire && pad_last && !pad_phase1_reg);
-  wire in_fire = rtr_valid && rtr_ready;
+  wire in_fire = !rst && in_valid && s1_free;
 
-  assign rtr_ready = !rst && s1_free;
+  assign rtr_ready = !rst && (!skid_valid_reg || s1_free);
 
   // --------------------------------------------------------------------------
   // Expected counters
@@ -1059,7 +1122,7 @@ module spk_rx_stream_in #(
   // --------------------------------------------------------------------------
   generate
     for (g = 0; g < SEG_N; g = g + 1) begin : g_inc
-      assign inc_valid[g] = in_fire && rtr_sop[g] && rec_new[g][R_REQ];
+      assign inc_valid[g] = in_fire && in_sop[g] && rec_new[g][R_REQ];
       assign inc_func[g*FUNC_W+:FUNC_W] = rec_new[g][R_FUNC+:FUNC_W];
     end
   endgenerate

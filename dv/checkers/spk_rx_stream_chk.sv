@@ -272,7 +272,11 @@ module spk_rx_stream_in_chk (
     input wire lk_fire,
     input wire gcm_beat_valid,
     input wire gcm_beat_sop,
-    input wire [3:0] msg_ahead_reg
+    input wire [3:0] msg_ahead_reg,
+    input wire rtr_valid,
+    input wire rtr_ready,
+    input wire skid_valid_reg,
+    input wire s1_free
 );
 
   // a parked increment holds the next lookup, so at most one write waits
@@ -285,6 +289,16 @@ module spk_rx_stream_in_chk (
   a_descriptor_first :
   assert property (@(posedge clk) disable iff (rst) gcm_beat_valid && gcm_beat_sop |->
                    msg_ahead_reg != 4'd0);
+
+  // a full skid register refuses the router until stage 1 takes its beat
+  a_skid_refuses :
+  assert property (@(posedge clk) disable iff (rst) skid_valid_reg && !s1_free |-> !rtr_ready);
+  a_skid_holds :
+  assert property (@(posedge clk) disable iff (rst) skid_valid_reg && !s1_free |=>
+                   skid_valid_reg);
+  a_skid_fills :
+  assert property (@(posedge clk) disable iff (rst) rtr_valid && rtr_ready && !s1_free |=>
+                   skid_valid_reg);
 
 endmodule
 
@@ -402,7 +416,11 @@ bind spk_rx_stream_in spk_rx_stream_in_chk u_spk_rx_stream_in_chk (
     .lk_fire       (lk_fire),
     .gcm_beat_valid(gcm_beat_valid),
     .gcm_beat_sop  (gcm_beat_sop),
-    .msg_ahead_reg (msg_ahead_reg)
+    .msg_ahead_reg (msg_ahead_reg),
+    .rtr_valid     (rtr_valid),
+    .rtr_ready     (rtr_ready),
+    .skid_valid_reg(skid_valid_reg),
+    .s1_free       (s1_free)
 );
 
 bind spk_rx_stream_fifo spk_rx_stream_fifo_chk u_spk_rx_stream_fifo_chk (
