@@ -87,7 +87,8 @@ test-rx_stream-gcm:
 
 # Throughput at full rate: posted writes and completions of every size on
 # every stream, and 256-byte completions alone, back to back, with every
-# ready high. No beat may be refused.
+# ready high. No beat may be refused. The simulator has its own folder, because
+# the test runner may build it while test-rx_stream builds its own.
 RX_STREAM_OPT_rate := +ready=100 +gcm_ready=100 +rate_check=1 +verilator+seed+9
 
 .PHONY: test-rx_stream-rate
@@ -100,11 +101,11 @@ test-rx_stream-rate:
 	      --seed 1 --out $(RX_STREAM_BUILD)/$$b/$$c > /dev/null; \
 	  done; \
 	  $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j 2 --x-initial unique \
-	    -I$(RTL_DIR) $$def --top-module tb_rx_stream -Mdir $(RX_STREAM_BUILD)/obj_$$b -o sim \
-	    $(RX_STREAM_SRC) > $(RX_STREAM_BUILD)/build_$$b.log 2>&1 || \
-	    { grep -E '%Error' $(RX_STREAM_BUILD)/build_$$b.log; exit 1; }; \
+	    -I$(RTL_DIR) $$def --top-module tb_rx_stream -Mdir $(RX_STREAM_BUILD)/obj_rate_$$b -o sim \
+	    $(RX_STREAM_SRC) > $(RX_STREAM_BUILD)/build_rate_$$b.log 2>&1 || \
+	    { grep -E '%Error' $(RX_STREAM_BUILD)/build_rate_$$b.log; exit 1; }; \
 	  for c in rate cpl_rate; do \
-	    $(RX_STREAM_BUILD)/obj_$$b/sim +case=$(RX_STREAM_BUILD)/$$b/$$c \
+	    $(RX_STREAM_BUILD)/obj_rate_$$b/sim +case=$(RX_STREAM_BUILD)/$$b/$$c \
 	      +name=rx_stream_$${b}_$$c +verilator+rand+reset+2 $(RX_STREAM_OPT_rate) \
 	      > $(RX_STREAM_BUILD)/$$b/$$c.log 2>&1 || status=1; \
 	    grep -E '^(latency|rate|FAIL|RESULT)' $(RX_STREAM_BUILD)/$$b/$$c.log || \
