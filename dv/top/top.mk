@@ -61,9 +61,7 @@ TOP_TESTS += test-top-model
 # name build seed cycles
 # A test ends when its sequence is done. The cycle limit is only the watchdog,
 # set to about four times the cycles of a passing run.
-# The cases that do not yet finish against the design stop at 60,000 cycles,
-# which bounds the run time of the suite. They stand in the known-issues list,
-# and each gets back the limit it needs once it passes. top-review has its
+# top-link-reset keeps 60,000 cycles until it passes, and top-review has its
 # own limit of 150,000 cycles for its orphaned-tag timeouts.
 # The limits of top-perf-posted and top-perf-cpl are about 1.4 and 2 times
 # their runs of 700,000 and 190,000 cycles, to bound the time that a hang of
@@ -72,19 +70,19 @@ TOP_CASES := \
     top-enum:large:1:12000 \
     top-mmio-clear:large:2:30000 \
     top-dma-clear:large:3:15000 \
-    top-stream:large:4:60000 \
+    top-stream:large:4:15000 \
     top-lock-drain:large:5:12000 \
     top-forge:large:6:12000 \
-    top-reset:large:7:60000 \
+    top-reset:large:7:12000 \
     top-link-reset:large:8:60000 \
-    top-credits:large:9:60000 \
+    top-credits:large:9:20000 \
     top-special:large:10:15000 \
     top-counter-max:large:11:10000 \
     top-review:large:12:150000 \
-    top-random:large:13:60000 \
-    top-random-2:large:21:60000 \
-    top-stream-small:small:14:60000 \
-    top-mmio-small:small:15:60000 \
+    top-random:large:13:20000 \
+    top-random-2:large:21:20000 \
+    top-stream-small:small:14:15000 \
+    top-mmio-small:small:15:30000 \
     top-perf-posted:large:41:1000000 \
     top-perf-cpl:large:42:400000 \
     top-perf-mixed:large:43:170000 \
@@ -129,7 +127,7 @@ $(TOP_SIM_DIR)/tb_%.f: $(TOP_TB_DEPS) $(RTL_DIR)/spk_top_%.f
 # name build seed cycles
 TOP_SIM_CASES := \
     top-enum-sim:large:31:12000 \
-    top-stream-sim:large:32:300000
+    top-stream-sim:large:32:15000
 
 define top_sim_case
 .PHONY: test-$(word 1,$(1))

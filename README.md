@@ -65,32 +65,60 @@ The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
 The figures below were measured by the make target named with each. Unit
 figures come from the unit testbenches, some with a behavioural model of a
-neighbouring unit, as noted.
+neighbouring unit, as noted. Top-level figures come from the large build
+unless the small build is named.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Unit tests, both builds | every unit test passes | all pass | `make test` |
+| Unit tests, both builds | every unit test passes except the full-rate receive case | all pass | `make test` |
+| Top-level tests of host MMIO, DMA in clear and on a stream, credits, resets and random traffic, both builds | pass | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
-| Transmit idle beats, 20,000 256-byte posted writes | 0 of 100,000 (behavioural GCM) | at most 5% | `make test-tx_stream` |
-| Transmit share, enqueue to first beat at `m_tx` | 24 cycles (behavioural GCM) | | `make test-tx_stream` |
-| Key-set switch under full traffic | no idle beat, nothing dropped | at most 2 cycles | `make test-tx_stream` |
+| Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
+| Receive idle beats, 20,000 256-byte posted writes on 16 streams | 85.5% | at most 5% | `make test-top-perf-posted` |
+| Receive idle beats, 20,000 256-byte stream completions | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-cpl` |
+| Mixed receive traffic of 4 to 256 bytes at full rate, 2,607 TLPs | no beat refused within the credits | none refused | `make test-top-perf-mixed` |
+| Transmit stall per key-set switch, lock and unlock under traffic, 8 of each | 0 cycles | at most 2 | `make test-top-perf-events` |
+| Receive idle cycles in the window of each such event | 23 to 28, with no beat offered | at most 2 | `make test-top-perf-events` |
+| Receive release of posted writes, every size from 4 to 256 bytes | 23 or 24 cycles | at most 24 | `make test-top-rx-latency` |
+| Receive release of completions of 64 to 256 bytes | 27 cycles, small build 26 to 28 | at most 24 | `make test-top-rx-latency`, `make test-top-rx-latency-small` |
+| Transmit, last W beat to first TLP beat | TX_LATENCY | at most 30 | `make test-top-dma-clear` |
+| No new request at `m_tx` from 8 cycles after a locked-field write, no R data after it | held for a write of each of six filter classes (checker assertions) | | `make test-top-fence-write` |
 | Parser and router, last beat in to last beat out | 4 cycles | | `make test-rx_router` |
 | Locked-field write, last beat to ERROR event | 3 cycles | | `make test-rx_router` |
 | Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 4 cycles | | `make test-dma` |
 | Interleaved 64-byte completions | one row a cycle | full rate | `make test-dma` |
-| Receive release, last beat to first AXI beat | 25 to 27 cycles over 8 TLPs | at most 24 | `make test-top-stream` |
-| Transmit, last W beat to first TLP beat | 7 to 28 cycles over 18 writes | at most 30 | `make test-top-dma-clear` |
-| Mutants | 26 rows, all caught but one waived as equivalent | | `make mutants` |
-| Synthesis, worst setup estimate at 2,083 ps, slow corner | spk_gcm -256 ps on the current RTL; the other units met it on an earlier RTL, except spk_rx_stream, which was not synthesized then | 0 or more | `make synth` |
+| Mutants | MUTANTS | | `make mutants` |
 | Protocol models | both pass (1.0 and 1.8 million states) | | `make model` |
 
-The proofs of `make formal` (outside continuous integration) give: locked
-field, proved; every read tag retires at most once, proved; no TLP of a bound
-function leaves unencrypted, bounded to depth 18; no byte of a TLP that failed
-its tag reaches AXI, bounded to depth 12; no key and counter pair transmits
-twice, bounded to depth 18.
+The synthesis figures below are the worst setup slack of the layout estimate
+at 2,083 ps and the slow corner, on the RTL of this release, from
+`make synth`. The target is a margin of 100 ps for placement.
+
+| Design | Estimate (ps) | Cells | Macros | Worst path |
+|---|---|---|---|---|
+| spk_gcm | -42 | 732,230 | 46 | GHASH backlog to the input ready |
+| spk_key_store | +117 | 55,093 | 92 | key load round |
+| spk_rx_parser | +318 | 9,158 | 0 | header check |
+| spk_rx_router | +143 | 16,507 | 0 | error completion queue |
+| spk_rx_stream | +17 | 59,034 | 31 | start of frame to the open tag |
+| spk_tx_stream | +71 | 100,116 | 26 | output FIFO pointer to bypass |
+| spk_dma | +6 | 77,861 | 8 | fence to the read request address |
+| spk_mmio | +6 | 20,922 | 0 | read queue to the assembly header |
+| spk_cfg | +5 | 13,772 | 1 | filter function to the decision |
+| spk_tdi | +380 | 10,442 | 0 | FLR event to the fence |
+| spk_apb | +770 | 2,154 | 0 | address decode |
+| spk_msix_err | +62 | 91,803 | 9 | pending candidate pick |
+| spk_doe | +1,075 | 944 | 8 | mailbox address |
+| spk_top, large build | -194 | 1,775,277 | 250 | receive GCM issue to keystream lane |
+
+The proofs of `make formal` (outside continuous integration) gave: locked
+field, proved; no TLP of a bound function leaves unencrypted, bounded to depth
+18; no byte of a TLP that failed its tag reaches AXI, bounded to depth 12; no
+key and counter pair transmits twice, bounded to depth 18. The tag-retire
+proof, which now drives the DMA unit's link reset from a free input, did not
+finish within its 290 s limit on this release, so it counts as failed.
 
 ## Known issues
 
@@ -99,53 +127,74 @@ built, with its reason. The failing tests stay in `make test` and are listed in
 `dv/known_failures.txt`, so they are reported without failing continuous
 integration.
 
-- Top-level tests: `test-top-enum`, `-lock-drain`, `-forge`, `-special`,
-  `-counter-max`, `-model` and `-enum-sim` pass. The others fail:
-  - `test-top-mmio-clear`, `-mmio-small`: spk_mmio drops `m_mmio_rready` while
-    its assembly buffer waits for the completion queue, against section 2.6 of
-    the specification.
-  - `test-top-stream`, `-stream-small`, `-stream-sim`, `-dma-clear`: some DMA
-    reads are never answered and end in SLVERR at the completion timeout. The
-    cause (router lookup or tag table) is not found yet.
-  - `test-top-reset`, `-link-reset`: a request sent in the first cycles after
-    a reset gets no completion.
-  - `test-top-review`: the reference model keeps a VF's stream assignment
-    across a PF reset, and in the zeroize segment it drops the keys before the
-    command reaches the design and is not told of the transmit stream failure
-    that follows, so it waits for traffic that the fence discards.
-  - `test-top-credits`, `-random`, `-random-2`: do not finish, with the faults
-    above.
-  - The cases that do not finish stop at 60,000 cycles to bound the run time.
-    Each gets back the limit it needs once it passes.
-- Receive release is 25 to 27 cycles against 24 (`make test-top-stream`),
-  after two attempts (GCM latency cut from 17 to 15 cycles, receive tag
-  hashed at the GCM input). The receive stream engine still presents the GCM
-  descriptor with the TLP's first beat, not ahead of it.
-- The GCM input stage misses 480 MHz by 256 ps in the synthesis estimate
-  (`make synth-spk_gcm`, path from `sop_count_reg` to `ready_old_reg`). No
-  attempt at this path has been made yet.
-- The receive half of the 5% idle-beat target cannot be met with the 64-bit
-  MMIO master (specification section 12.3), and no top-level performance test
-  over 20,000 TLPs exists yet in either direction.
-- Locking and unlocking a function under full traffic is not measured.
-- No top-level test covers a function-level reset with reads outstanding whose
-  completions arrive after the function is reassigned.
-- The MSI-X and error unit and the DOE mailbox are not built. The MSI-X
-  request port holds `s_msix_ready` low, MSI-X table and PBA accesses get UR
-  or are dropped, AER and DOE are absent from the capability list, and errors
-  are not logged.
-- `link_reset` resets spk_mmio and spk_dma as `rst` does, so AXI transactions
-  open at that moment are abandoned.
-- Some arrays above 4,096 bits stay in flops because they are read and
-  written in one cycle: the counter tables of both stream engines, the DMA tag
-  table and the GCM message slots.
+Failing tests:
+
+- `test-top-link-reset`: a completion queued before `link_reset` leaves on
+  its stream after the stream was torn down and its key zeroized, where the
+  model expects it in clear as a completer abort.
+- `test-top-review`: the reference model keeps a VF's stream assignment across
+  a PF reset (the specification, section 7.3, and the RTL end it), applies
+  ZEROIZE before the command reaches the design, and is not told of the
+  transmit stream failure that follows.
+- `test-top-fence-write`: an MMIO read of a VF delivered before a locked-field
+  write sent the VF to ERROR gets no completion, where section 6.3 asks for a
+  completer abort. The fence assertions themselves hold for every class.
+- `test-top-flr-reassign`: not yet run on this release. An earlier run gave
+  ERROR cause 1 for Initiate FLR to a running VF (now cause 2 in the RTL), and
+  one new read ended in SLVERR at the completion timeout.
+- `test-top-cpl-split`: a read whose completions split off a 64-byte boundary
+  is never released, although section 8.2 accepts such completions. The
+  specification needs a read completion boundary rule, or the RTL must accept
+  them.
+- `test-top-rx-latency`, `test-top-rx-latency-small`: completions are released
+  26 to 28 cycles after their last beat against 24, after three attempts
+  (GCM latency cut to 15, receive hash at the GCM input, GCM descriptor issued
+  from the parser's beat). Posted writes meet the limit.
+- `test-top-perf-posted`: 85.5% of receive beats are idle, because the 64-bit
+  MMIO master drains 8 bytes a cycle while posted writes arrive at 51
+  (specification section 12.3). The transmit half of the test meets its target.
+- `test-top-perf-events`: the receive side shows 23 to 28 idle cycles in each
+  event window, all cycles in which no beat was offered and none refused, at
+  the same rate as before the event. Their source is not traced, so the
+  receive half of the 2-cycle target is not shown.
+- `rx_stream_large_rate`, `rx_stream_small_rate`, `rx_stream_large_cpl_rate`
+  (`make test-rx_stream-rate`): at full rate, beats where two TLPs end or a
+  frame is cut still take two cycles, a completion ending in two rows at a
+  random offset leaves a bubble because the completion buffer takes one row
+  write a cycle, and the small build's refusals are not yet traced. Pad beats
+  of a cut frame still stall the TLP behind them.
+- `test-top-stream-sim`: the event simulator run of `test-top-stream` is
+  listed until it is confirmed on this release.
+
+Missed targets and weaknesses:
+
+- Synthesis: spk_gcm misses 2,083 ps by 42 ps (GHASH backlog compare into the
+  input ready) after two attempts, and the whole `spk_top` by 194 ps. spk_dma,
+  spk_mmio, spk_cfg, spk_rx_stream, spk_tx_stream and spk_msix_err meet the
+  clock with less than the 100 ps margin. The receive skid register added last
+  is in the spk_rx_stream figure.
+- The MSI-X and error unit and the DOE mailbox are built and pass their unit
+  tests (`make test-msix-err`, `make test-doe`), but they are not connected in
+  `spk_top`. Until they are, `s_msix_ready` is held low, MSI-X table and PBA
+  accesses get UR or are dropped, AER and DOE are absent from the capability
+  list, and errors are not logged (specification sections 2.9, 4.8 and 13).
+- The receive GCM takes a stream TLP's first beat only 4 cycles after its
+  descriptor, and a skid register in the receive engine hides it. The first
+  issue cycle spends a lane on J0.
 - A request whose first beat was offered at `m_tx` before the fence can still
   be taken after the 8-cycle limit while the controller holds ready low,
   because a held beat never changes.
-- The reference model keeps the VFs' stream assignments when a PF reset or a
-  VF Enable clear takes effect, while the specification (section 7.3) and the
-  RTL end them, so the top-level tests disagree on IF_STATUS of such a VF.
+- The transmit stage samples a stream's key set when the arbiter hands the
+  TLP over, one cycle before its counter is assigned, and a key load can hold
+  counter assignment for a cycle. Section 3.4 does not yet say so.
+- After a locked-field write under DMA read traffic, an UNLOCK was seen to
+  wait about one completion timeout although the host answered every MRd.
+  A discarded MRd's tag may not retire at once. No direct test exists yet.
+- The reference model applies LOCK when the command is issued rather than when
+  its wait ends.
+- The mutant runner follows a row to its line by number and text, so a row
+  whose line moved onto an identical line elsewhere must be followed by hand.
+- `spk_rx_stream_in.v` holds about 1,000 lines, above the split the house
+  style asks for.
 - Coverage is not measured yet, and the proofs are not part of continuous
-  integration.
-- `make pnr` does not exist yet. Synthesis of the whole `spk_top` has only run
-  on an earlier RTL.
+  integration. `make pnr` does not exist yet.
