@@ -55,19 +55,27 @@ def run_one(row):
                             "BUILD_DIR=" + os.path.join(work, "build")],
                            stdout=out, stderr=subprocess.STDOUT, timeout=LIMIT_S)
     except subprocess.TimeoutExpired:
+        # The time limit itself kills nothing, but a failure that the test
+        # reported before it ran out still counts.
+        if reported_failure(open(log, errors="replace").read()):
+            return row, "killed"
         return row, "survived (time limit)"
     text = open(log, errors="replace").read()
     if NOT_BUILT.search(text):
         return row, "not built"
-    for line in text.splitlines():
-        match = RESULT.match(line.strip())
-        if match and int(match.group(1)) > 0:
-            return row, "killed"
-    if STOPPED.search(text):
+    if reported_failure(text):
         return row, "killed"
     if "RESULT:" not in text:
         return row, "not built"
     return row, "survived"
+
+
+def reported_failure(text):
+    for line in text.splitlines():
+        match = RESULT.match(line.strip())
+        if match and int(match.group(1)) > 0:
+            return True
+    return bool(STOPPED.search(text))
 
 
 def main():
