@@ -82,14 +82,14 @@ unless the small build is named.
 | Receive idle cycles in the window of each such event | 23 to 28, with no beat offered | at most 2 | `make test-top-perf-events` |
 | Receive release of posted writes, every size from 4 to 256 bytes | 23 or 24 cycles | at most 24 | `make test-top-rx-latency` |
 | Receive release of completions of 64 to 256 bytes | 27 cycles, small build 26 to 28 | at most 24 | `make test-top-rx-latency`, `make test-top-rx-latency-small` |
-| Transmit, last W beat to first TLP beat | TX_LATENCY | at most 30 | `make test-top-dma-clear` |
+| Transmit, last W beat to first TLP beat | within 30 cycles on every write the test times (7 cycles at least) | at most 30 | `make test-top-dma-clear` |
 | No new request at `m_tx` from 8 cycles after a locked-field write, no R data after it | held for a write of each of six filter classes (checker assertions) | | `make test-top-fence-write` |
 | Parser and router, last beat in to last beat out | 4 cycles | | `make test-rx_router` |
 | Locked-field write, last beat to ERROR event | 3 cycles | | `make test-rx_router` |
 | Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 4 cycles | | `make test-dma` |
 | Interleaved 64-byte completions | one row a cycle | full rate | `make test-dma` |
-| Mutants | MUTANTS | | `make mutants` |
+| Mutants | 28 rows: 26 killed, 2 waived as equivalent (one proved by eqy) | at most 2 waived | `make mutants` |
 | Protocol models | both pass (1.0 and 1.8 million states) | | `make model` |
 
 The synthesis figures below are the worst setup slack of the layout estimate
@@ -129,9 +129,6 @@ integration.
 
 Failing tests:
 
-- `test-top-link-reset`: a completion queued before `link_reset` leaves on
-  its stream after the stream was torn down and its key zeroized, where the
-  model expects it in clear as a completer abort.
 - `test-top-review`: the reference model keeps a VF's stream assignment across
   a PF reset (the specification, section 7.3, and the RTL end it), applies
   ZEROIZE before the command reaches the design, and is not told of the
@@ -139,9 +136,6 @@ Failing tests:
 - `test-top-fence-write`: an MMIO read of a VF delivered before a locked-field
   write sent the VF to ERROR gets no completion, where section 6.3 asks for a
   completer abort. The fence assertions themselves hold for every class.
-- `test-top-flr-reassign`: not yet run on this release. An earlier run gave
-  ERROR cause 1 for Initiate FLR to a running VF (now cause 2 in the RTL), and
-  one new read ended in SLVERR at the completion timeout.
 - `test-top-cpl-split`: a read whose completions split off a 64-byte boundary
   is never released, although section 8.2 accepts such completions. The
   specification needs a read completion boundary rule, or the RTL must accept
@@ -163,8 +157,6 @@ Failing tests:
   random offset leaves a bubble because the completion buffer takes one row
   write a cycle, and the small build's refusals are not yet traced. Pad beats
   of a cut frame still stall the TLP behind them.
-- `test-top-stream-sim`: the event simulator run of `test-top-stream` is
-  listed until it is confirmed on this release.
 
 Missed targets and weaknesses:
 
@@ -194,6 +186,9 @@ Missed targets and weaknesses:
   its wait ends.
 - The mutant runner follows a row to its line by number and text, so a row
   whose line moved onto an identical line elsewhere must be followed by hand.
+- A transmit unit test case has no cycle watchdog of its own. Mutant row 32
+  fails an assertion and then hangs a later case, so its run lasts until the
+  runner's time limit, which adds about 25 minutes to `make mutants`.
 - `spk_rx_stream_in.v` holds about 1,000 lines, above the split the house
   style asks for.
 - Coverage is not measured yet, and the proofs are not part of continuous
