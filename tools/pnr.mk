@@ -1,41 +1,85 @@
 # ============================================================================
-# pnr.mk : synthesis, layout and equivalence of the three layouts
+# pnr.mk : synthesis, layout and equivalence of the layouts
 # ============================================================================
 
 PNR_DIR     ?= syn/pnr
 PNR_BUILD   ?= $(BUILD_DIR)/pnr
 PNR_CORES   ?= 2
-PNR_TIMEOUT ?= 3600
+PNR_TIMEOUT ?= 7200
 EQ_TIMEOUT  ?= 1800
 LAYPNR_EXE  ?= $(shell command -v $(LAYPNR))
 
 # ----------------------------------------------------------------------------
 # Layouts
 # ----------------------------------------------------------------------------
-# The key store is laid out whole as in the large build. The GCM, at 706,000
-# cells, is cut down to one AES-256 lane of its keystream. The rest is laid
-# out as spk_top of the small build, with the two GCMs and the key store
-# left as black boxes.
-PNR_LAYOUTS := key_store gcm top_small
+# The key store is laid out whole as in the large build. The GCM datapath is
+# laid out whole at the small build's size, once for each direction, since
+# the receive GCM hashes its input two cycles early. The small key store and
+# both GCMs are the hard macros of the small top.
+PNR_MACRO_LAYOUTS := gcm gcm_rx key_store_small
+PNR_LAYOUTS       := key_store $(PNR_MACRO_LAYOUTS) top_small
 
-PNR_TOP_key_store := spk_key_store
-PNR_TOP_gcm       := spk_gcm_keystream
-PNR_TOP_top_small := spk_top
+PNR_TOP_key_store       := spk_key_store
+PNR_TOP_gcm             := spk_gcm
+PNR_TOP_gcm_rx          := spk_gcm
+PNR_TOP_key_store_small := spk_key_store
+PNR_TOP_top_small       := spk_top
 
-PNR_PARAMS_gcm := LANES=1
+PNR_PARAMS_gcm    := HASH_INPUT=0
+PNR_PARAMS_gcm_rx := HASH_INPUT=1
 
 PNR_BLACKBOXES_top_small := spk_gcm spk_key_store
 
-PNR_DEFINES_key_store := SPK_MACROS
-PNR_DEFINES_gcm       := SPK_MACROS
-PNR_DEFINES_top_small := SPK_MACROS SPK_SMALL
+PNR_INSTANCE_gcm             := u_gcm_tx
+PNR_INSTANCE_gcm_rx          := u_gcm_rx
+PNR_INSTANCE_key_store_small := u_key_store
 
-PNR_SOURCES_key_store  = $(SYN_UNIT_SOURCES)
-PNR_SOURCES_gcm        = $(SYN_UNIT_SOURCES)
-PNR_SOURCES_top_small  = $(filter-out +incdir+% +define+%,$(shell cat $(FILELIST_small)))
+PNR_DEFINES_key_store       := SPK_MACROS
+PNR_DEFINES_gcm             := SPK_MACROS SPK_SMALL
+PNR_DEFINES_gcm_rx          := SPK_MACROS SPK_SMALL
+PNR_DEFINES_key_store_small := SPK_MACROS SPK_SMALL
+PNR_DEFINES_top_small       := SPK_MACROS SPK_SMALL
+
+PNR_SOURCES_key_store        = $(SYN_UNIT_SOURCES)
+PNR_SOURCES_gcm              = $(SYN_UNIT_SOURCES)
+PNR_SOURCES_gcm_rx           = $(SYN_UNIT_SOURCES)
+PNR_SOURCES_key_store_small  = $(SYN_UNIT_SOURCES)
+PNR_SOURCES_top_small        = $(filter-out +incdir+% +define+%,$(shell cat $(FILELIST_small)))
 
 PNR_SYN_DEPS  := $(SYN_UNIT_SOURCES) $(wildcard $(RTL_DIR)/*.vh) $(PNR_DIR)/spk_pnr.sdc tools/pnr.mk
 PNR_FLOW_DEPS := $(PNR_DIR)/config.mk $(wildcard $(PNR_DIR)/*.tcl) tools/pnr_align.tcl
+
+# ----------------------------------------------------------------------------
+# Names of the hard macros
+# ----------------------------------------------------------------------------
+# The two GCMs of the small top differ only in a parameter, so their boxes
+# are named by parameter set (spk_gcm__<hash>). Each macro layout takes the
+# name that its instance has in the small top's reference.
+PNR_BOXES := $(PNR_BUILD)/boxes
+
+pnr_box_script = \
+  "read_liberty -dont_use {$(SYN_DONT_USE)} {$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)}" \
+  "read_rtl -top $(PNR_TOP_top_small) -include $(RTL_DIR) $(addprefix -define ,$(PNR_DEFINES_top_small)) -boxes_by_parameters $(addprefix -blackbox ,$(PNR_BLACKBOXES_top_small)) $(PNR_SOURCES_top_small)" \
+  "write_reference $(PNR_BOXES)/ref.v"
+
+$(PNR_BOXES)/names: $(PNR_SYN_DEPS) $(FILELIST_small)
+	@rm -rf $(PNR_BOXES) && mkdir -p $(PNR_BOXES)
+	@$(GATESYN) -e $(call pnr_box_script) > $(PNR_BOXES)/ref.log 2>&1 || { tail -20 $(PNR_BOXES)/ref.log; exit 1; }
+	@sed -n 's/^ *\([A-Za-z0-9_]*__[0-9a-f]*\) \(u_[A-Za-z0-9_]*\) (.*/\2 \1/p' $(PNR_BOXES)/ref.v > $@.new
+	@for instance in $(foreach layout,$(PNR_MACRO_LAYOUTS),$(PNR_INSTANCE_$(layout))); do \
+	  grep -q "^$$instance " $@.new || { echo "no box for $$instance in $(PNR_BOXES)/ref.v"; exit 1; }; \
+	done
+	@mv $@.new $@
+
+# $(1) layout
+pnr_design_name = $(if $(PNR_INSTANCE_$(1)),$$(sed -n 's/^$(PNR_INSTANCE_$(1)) //p' $(PNR_BOXES)/names),$(PNR_TOP_$(1)))
+
+# The netlist of a macro layout under its box name
+# $(1) layout, $(2) synthesis folder
+pnr_name_run = \
+  design=$(call pnr_design_name,$(1)) && test -n "$$design" && \
+  sed 's/^module $(PNR_TOP_$(1))(/module '$$design'(/' $(2)/netlist.v > $(2)/named.v && \
+  echo $$design > $(2)/design_name
 
 # ----------------------------------------------------------------------------
 # Synthesis for layout
@@ -47,7 +91,7 @@ pnr_syn_script = \
   "set_thread_count $(PNR_CORES)" \
   "read_liberty -dont_use {$(SYN_DONT_USE)} {$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)}" \
   "read_lef $(SYN_LEFS)" \
-  "read_rtl -top $(PNR_TOP_$(1)) -include $(RTL_DIR) $(addprefix -define ,$(PNR_DEFINES_$(1))) $(addprefix -parameter ,$(PNR_PARAMS_$(1))) $(addprefix -blackbox ,$(PNR_BLACKBOXES_$(1))) $(PNR_SOURCES_$(1))" \
+  "read_rtl -top $(PNR_TOP_$(1)) -include $(RTL_DIR) $(addprefix -define ,$(PNR_DEFINES_$(1))) $(addprefix -parameter ,$(PNR_PARAMS_$(1))) $(if $(PNR_BLACKBOXES_$(1)),-boxes_by_parameters) $(addprefix -blackbox ,$(PNR_BLACKBOXES_$(1))) $(PNR_SOURCES_$(1))" \
   "set_memory_limit $(SYN_MEMORY_BITS)" \
   "set_design_rules -same_polarity" \
   "read_sdc $(PNR_DIR)/spk_pnr.sdc" \
@@ -72,21 +116,31 @@ pnr_syn_run = \
 # The stock flow runs on the router with the netlist of synthesis. Make's
 # own variables are cleared, so the flow's make takes no job server. The
 # virtual clock of the port delays follows the clock tree's arrival at the
-# registers from the floorplan on.
+# registers from the floorplan on. A macro layout renames its netlist to its
+# box name and ends with its abstract, the LEF and one Liberty model a corner.
+PNR_RESULTS = $(1)/flow/results/asap7/$(2)/base
+
+# $(1) layout
+pnr_flow_goals = finish $(if $(PNR_INSTANCE_$(1)),generate_abstract)
+pnr_flow_blocks = $(if $(filter top_small,$(1)),$(foreach layout,$(PNR_MACRO_LAYOUTS),$(abspath $(call PNR_RESULTS,$(PNR_BUILD)/$(layout),$(layout)))))
+
 # $(1) layout, $(2) layout folder
 pnr_flow_run = \
   rm -rf $(2)/flow && mkdir -p $(2)/flow && \
+  design=$$(cat $(2)/synth/design_name 2> /dev/null); \
   start=$$(date +%s) && \
   { timeout $(PNR_TIMEOUT) env MAKEFLAGS= MAKELEVEL= MFLAGS= \
       make -f $(FLOW_HOME)/Makefile \
         DESIGN_CONFIG=$(abspath $(PNR_DIR)/config.mk) \
         DESIGN_NICKNAME=$(1) \
-        SYNTH_NETLIST_FILES=$(abspath $(2)/synth/netlist.v) \
+        DESIGN_NAME=$$design \
+        SYNTH_NETLIST_FILES=$(abspath $(2)/synth/named.v) \
+        PNR_BLOCK_RESULTS="$(call pnr_flow_blocks,$(1))" \
         WORK_HOME=$(abspath $(2)/flow) \
         OPENROAD_EXE=$(LAYPNR_EXE) \
         NUM_CORES=$(PNR_CORES) \
         PRE_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl) \
-        finish > $(2)/flow.log 2>&1; \
+        $(call pnr_flow_goals,$(1)) > $(2)/flow.log 2>&1; \
     echo $$? > $(2)/flow/status; } && \
   echo $$(( $$(date +%s) - start )) > $(2)/flow/run_time && \
   echo "pnr layout $(1): exit $$(cat $(2)/flow/status), $$(cat $(2)/flow/run_time) s"
@@ -104,7 +158,7 @@ pnr_eq_job = \
   "  - ['synth/ref.v', 'synth/ref.v.boxes']" \
   "  - ['routed/netlist.v', 'synth/ref.v.boxes']" \
   "verilog_design1_top: '$(PNR_TOP_$(1))'" \
-  "verilog_design2_top: '$(PNR_TOP_$(1))'" \
+  "verilog_design2_top: '$$(cat $(2)/synth/design_name)'" \
   "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(PNR_EQ_LIBS),'$(abspath $(lib))')))]" \
   "mode: replace" \
   "golden_x: free" \
@@ -119,7 +173,7 @@ pnr_eq_job = \
 # $(1) layout, $(2) layout folder
 pnr_eq_run = \
   rm -rf $(2)/eq $(2)/routed && mkdir -p $(2)/eq $(2)/routed && \
-  if cp $(2)/flow/results/asap7/$(1)/base/6_final.v $(2)/routed/netlist.v; then \
+  if cp $(call PNR_RESULTS,$(2),$(1))/6_final.v $(2)/routed/netlist.v; then \
     printf '%s\n' $(call pnr_eq_job,$(1),$(2)) > $(2)/eq/job.yaml && \
     ( cd $(2) && timeout $$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config eq/job.yaml > eq/run.log 2>&1; \
       echo $$? > eq/status ); \
@@ -132,6 +186,26 @@ comma := ,
 space := $(subst ,, )
 
 # ----------------------------------------------------------------------------
+# Gate level
+# ----------------------------------------------------------------------------
+# The synthesized netlist of the small top with the netlists of its macros,
+# on the platform's cell models and the RAM macro models. Cell delays and
+# timing checks are off, so the netlist runs as a zero-delay model from
+# unknown register values.
+PNR_GATE_CELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+PNR_GATE_NETLISTS  := $(PNR_BUILD)/top_small/synth/netlist.v \
+                      $(foreach layout,$(PNR_MACRO_LAYOUTS),$(PNR_BUILD)/$(layout)/synth/named.v)
+PNR_GATE_FILES     := $(PNR_GATE_NETLISTS) $(SYN_DIR)/spk_ram_models_asap7.v \
+                      $(wildcard $(PNR_GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(PNR_GATE_CELL_DIR)/empty.v
+PNR_GATE_DEPS      := $(PNR_BUILD)/top_small/synth/status \
+                      $(foreach layout,$(PNR_MACRO_LAYOUTS),$(PNR_BUILD)/$(layout)/synth/named.v)
+PNR_GATE_SIM_FLAGS := -nospecify --timescale 1ns/1ps
+
+# Exit status of each gate-level test (dv/top/top.mk)
+PNR_GATE_TESTS  := top-stream-gate top-reset-gate
+PNR_GATE_STATUS := $(foreach test,$(PNR_GATE_TESTS),$(BUILD_DIR)/top/gate/$(test).status)
+
+# ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
 .PHONY: pnr pnr-report pnr-clean $(addprefix pnr-,$(PNR_LAYOUTS))
@@ -141,20 +215,28 @@ space := $(subst ,, )
 # before make pnr fails.
 .NOTPARALLEL: pnr
 
-pnr: $(addprefix $(PNR_BUILD)/,$(addsuffix /eq/status,$(PNR_LAYOUTS)))
-	$(PYTHON) $(PNR_DIR)/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_LAYOUTS))
+pnr: $(addprefix $(PNR_BUILD)/,$(addsuffix /eq/status,$(PNR_LAYOUTS))) $(PNR_GATE_STATUS)
+	$(PYTHON) $(PNR_DIR)/pnr_report.py $(addprefix --gate ,$(PNR_GATE_STATUS)) $(addprefix $(PNR_BUILD)/,$(PNR_LAYOUTS))
 
 $(addprefix pnr-,$(PNR_LAYOUTS)): pnr-%: $(PNR_BUILD)/%/eq/status
 	$(PYTHON) $(PNR_DIR)/pnr_report.py $(PNR_BUILD)/$*
 
 pnr-report:
-	$(PYTHON) $(PNR_DIR)/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_LAYOUTS))
+	$(PYTHON) $(PNR_DIR)/pnr_report.py $(addprefix --gate ,$(PNR_GATE_STATUS)) $(addprefix $(PNR_BUILD)/,$(PNR_LAYOUTS))
 
 $(addprefix $(PNR_BUILD)/,$(addsuffix /synth/status,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/synth/status: $(PNR_SYN_DEPS)
 	@$(call pnr_syn_run,$*,$(PNR_BUILD)/$*/synth)
 
-$(addprefix $(PNR_BUILD)/,$(addsuffix /flow/status,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/flow/status: $(PNR_BUILD)/%/synth/status $(PNR_FLOW_DEPS)
+$(addprefix $(PNR_BUILD)/,$(addsuffix /synth/named.v,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/synth/named.v: $(PNR_BUILD)/%/synth/status $(PNR_BOXES)/names
+	@rm -f $@ $(PNR_BUILD)/$*/synth/design_name
+	@{ test "$$(cat $(PNR_BUILD)/$*/synth/status)" = 0 && $(call pnr_name_run,$*,$(PNR_BUILD)/$*/synth); } || \
+	  { echo "pnr synth $*: no netlist"; touch $@; }
+
+$(addprefix $(PNR_BUILD)/,$(addsuffix /flow/status,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/flow/status: $(PNR_BUILD)/%/synth/named.v $(PNR_FLOW_DEPS)
 	@$(call pnr_flow_run,$*,$(PNR_BUILD)/$*)
+
+# The small top is laid out on the abstracts of its macros
+$(PNR_BUILD)/top_small/flow/status: $(addprefix $(PNR_BUILD)/,$(addsuffix /flow/status,$(PNR_MACRO_LAYOUTS)))
 
 $(addprefix $(PNR_BUILD)/,$(addsuffix /eq/status,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/eq/status: $(PNR_BUILD)/%/flow/status
 	@$(call pnr_eq_run,$*,$(PNR_BUILD)/$*)
