@@ -1,8 +1,9 @@
 # ============================================================================
 # config.mk : layout settings of the key store, GCM and small top
 # ============================================================================
-# DESIGN_NICKNAME picks the layout: key_store, gcm or top_small. The netlist
-# of synthesis comes in through SYNTH_NETLIST_FILES.
+# DESIGN_NICKNAME picks the layout. The netlist of synthesis comes in through
+# SYNTH_NETLIST_FILES, and a macro layout gets its box name as DESIGN_NAME.
+# PNR_BLOCK_RESULTS lists the result folders of the small top's macros.
 
 PNR_CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
@@ -17,16 +18,27 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.60
 endif
 
-ifeq ($(DESIGN_NICKNAME),gcm)
-export DESIGN_NAME      = spk_gcm_keystream
+ifeq ($(DESIGN_NICKNAME),key_store_small)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.60
+endif
+
+ifneq ($(filter gcm gcm_rx,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
+endif
+
+# The hard macros of the small top stay below M7, which the top's grid and
+# its wires cross them on.
+ifneq ($(filter gcm gcm_rx key_store_small,$(DESIGN_NICKNAME)),)
+export MAX_ROUTING_LAYER = M6
 endif
 
 ifeq ($(DESIGN_NICKNAME),top_small)
 export DESIGN_NAME      = spk_top
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
+export PDN_TCL          = $(PNR_CONFIG_DIR)pdn_top.tcl
 endif
 
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
@@ -46,13 +58,21 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# Abstracts of the small top's GCMs and key store. Each block's Liberty
+# model is given to its own corner only.
+PNR_BLOCK_LEFS   = $(foreach block,$(PNR_BLOCK_RESULTS),$(filter-out %.odb.lef,$(wildcard $(block)/*.lef)))
+PNR_BLOCK_WC     = $(foreach block,$(PNR_BLOCK_RESULTS),$(wildcard $(block)/*_WC.lib))
+PNR_BLOCK_BC     = $(foreach block,$(PNR_BLOCK_RESULTS),$(wildcard $(block)/*_BC.lib))
+export ADDITIONAL_LEFS += $(PNR_BLOCK_LEFS)
+export ADDITIONAL_GDS  += $(foreach block,$(PNR_BLOCK_RESULTS),$(block)/6_final.gds)
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_BLOCK_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_BLOCK_BC)
 
 # ----------------------------------------------------------------------------
 # Hooks

@@ -120,7 +120,27 @@ def summarize(folder):
     return lines, misses
 
 
-def main(folders):
+def gate_summary(path):
+    name = path.name.removesuffix(".status")
+    try:
+        status = read_status(path)
+    except Miss as error:
+        return f"gate {name:<22} FAIL: {error}", True
+    if status != "0":
+        return f"gate {name:<22} FAIL: exit {status}", True
+    return f"gate {name:<22} pass", False
+
+
+def main(arguments):
+    gates = []
+    folders = []
+    while arguments:
+        word = arguments.pop(0)
+        if word == "--gate":
+            gates.append(Path(arguments.pop(0)))
+        else:
+            folders.append(word)
+
     failed = False
     for name in folders:
         folder = Path(name)
@@ -131,6 +151,10 @@ def main(folders):
         print("\n".join(lines))
         print("  result            " + ("pass" if not misses else "FAIL: " + "; ".join(misses)))
         failed = failed or bool(misses)
+    for path in gates:
+        line, miss = gate_summary(path)
+        print(line)
+        failed = failed or miss
     return 1 if failed else 0
 
 
