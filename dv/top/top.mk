@@ -168,3 +168,37 @@ test-$(word 1,$(1)): $(TOP_SIM_DIR)/libspk_tb_bridge.so $(TOP_SIM_DIR)/tb_$(word
 TOP_TESTS += test-$(word 1,$(1))
 endef
 $(foreach case,$(TOP_SIM_CASES),$(eval $(call top_sim_case,$(subst :, ,$(case)))))
+
+# ----------------------------------------------------------------------------
+# Gate-level tests of the small build
+# ----------------------------------------------------------------------------
+# The synthesized netlist of the small top from make pnr runs the stream test
+# and the reset check. The unit checkers bind to modules that the netlist no
+# longer has, so only the port checker is bound. Each run leaves its exit
+# status for the layout report.
+TOP_GATE_DIR      := $(TOP_BUILD)/gate
+TOP_GATE_TB_FILES := $(TOP_DIR)/spk_tb_pkg.sv $(TOP_DIR)/spk_tb_link.sv $(TOP_DIR)/spk_tb_mmio.sv \
+                     $(TOP_DIR)/spk_tb_dma.sv $(TOP_DIR)/spk_tb_apb.sv $(TOP_DIR)/tb_spk_top.sv \
+                     dv/checkers/spk_top_chk.sv
+TOP_GATE_TESTS    := top-stream-gate top-reset-gate
+
+$(TOP_GATE_DIR)/top-stream-gate.f: $(TOP_TB_DEPS) $(PNR_GATE_DEPS)
+	@mkdir -p $(TOP_GATE_DIR)
+	printf '%s\n' "+incdir+$(RTL_DIR)" "+incdir+$(TOP_DIR)" "+define+SPK_SMALL" \
+	  $(PNR_GATE_FILES) $(TOP_GATE_TB_FILES) > $@
+
+$(TOP_GATE_DIR)/top-reset-gate.f: $(TOP_DIR)/tb_spk_top_reset.sv $(PNR_GATE_DEPS)
+	@mkdir -p $(TOP_GATE_DIR)
+	printf '%s\n' "+incdir+$(RTL_DIR)" "+define+SPK_SMALL" $(PNR_GATE_FILES) $(TOP_DIR)/tb_spk_top_reset.sv > $@
+
+$(TOP_GATE_DIR)/top-stream-gate.status: $(TOP_SIM_DIR)/libspk_tb_bridge.so $(TOP_GATE_DIR)/top-stream-gate.f
+	@SPK_MODEL_PATH=$(TOP_MODEL) $(call sim_cmd,$(TOP_GATE_DIR)/top-stream-gate.f,tb,14,$(PNR_GATE_SIM_FLAGS) -sv_lib $(TOP_SIM_DIR)/libspk_tb_bridge +test=top-stream-small +max_cycles=15000,$(TOP_GATE_DIR)/top-stream-gate.log); \
+	echo $$? > $@; echo "gate top-stream-small: exit $$(cat $@)"
+
+$(TOP_GATE_DIR)/top-reset-gate.status: $(TOP_GATE_DIR)/top-reset-gate.f
+	@$(call sim_cmd,$(TOP_GATE_DIR)/top-reset-gate.f,tb_reset,1,$(PNR_GATE_SIM_FLAGS),$(TOP_GATE_DIR)/top-reset-gate.log); \
+	echo $$? > $@; echo "gate reset from X: exit $$(cat $@)"
+
+.PHONY: $(addprefix test-,$(TOP_GATE_TESTS))
+$(addprefix test-,$(TOP_GATE_TESTS)): test-%: $(TOP_GATE_DIR)/%.status
+	@tail -n 5 $(TOP_GATE_DIR)/$*.log; test "$$(cat $<)" = 0
