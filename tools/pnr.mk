@@ -199,6 +199,18 @@ PNR_GATE_FILES     := $(PNR_GATE_NETLISTS) $(SYN_DIR)/spk_ram_models_asap7.v \
                       $(wildcard $(PNR_GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(PNR_GATE_CELL_DIR)/empty.v
 PNR_GATE_DEPS      := $(PNR_BUILD)/top_small/synth/status \
                       $(foreach layout,$(PNR_MACRO_LAYOUTS),$(PNR_BUILD)/$(layout)/synth/named.v)
+
+# The small top's netlist alone, with its blocks as RTL behind their box
+# names. The stream test runs on it, because the whole netlist under the
+# testbench's model bridge needs more memory than the machine has.
+PNR_GATE_SHIMS     := $(PNR_BUILD)/top_small/synth/box_shims.v
+PNR_GATE_TOP_FILES := $(PNR_BUILD)/top_small/synth/netlist.v $(PNR_GATE_SHIMS) \
+                      $(filter-out %/spk_top.v,$(SYN_UNIT_SOURCES)) $(SYN_DIR)/spk_ram_models_asap7.v \
+                      $(wildcard $(PNR_GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(PNR_GATE_CELL_DIR)/empty.v
+PNR_GATE_TOP_DEPS  := $(PNR_BUILD)/top_small/synth/status $(PNR_GATE_SHIMS)
+
+$(PNR_GATE_SHIMS): $(PNR_BUILD)/top_small/synth/status $(PNR_DIR)/box_shims.py
+	$(PYTHON) $(PNR_DIR)/box_shims.py $(PNR_BUILD)/top_small/synth/ref.v.boxes $@
 PNR_GATE_SIM_FLAGS := -nospecify --timescale 1ns/1ps
 
 # Exit status of each gate-level test (dv/top/top.mk)
