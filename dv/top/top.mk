@@ -172,9 +172,10 @@ $(foreach case,$(TOP_SIM_CASES),$(eval $(call top_sim_case,$(subst :, ,$(case)))
 # ----------------------------------------------------------------------------
 # Gate-level tests of the small build
 # ----------------------------------------------------------------------------
-# The synthesized netlist of the small top from make pnr runs the stream test
-# and the reset check. The unit checkers bind to modules that the netlist no
-# longer has, so only the port checker is bound. Each run leaves its exit
+# The synthesized netlist of the small top from make pnr runs the stream test,
+# with its GCMs and key store as RTL, and the reset check, with their
+# netlists. The unit checkers bind to modules that the netlist no longer
+# has, so only the port checker is bound. Each run leaves its exit
 # status for the layout report.
 TOP_GATE_DIR      := $(TOP_BUILD)/gate
 TOP_GATE_TB_FILES := $(TOP_DIR)/spk_tb_pkg.sv $(TOP_DIR)/spk_tb_link.sv $(TOP_DIR)/spk_tb_mmio.sv \
@@ -182,10 +183,10 @@ TOP_GATE_TB_FILES := $(TOP_DIR)/spk_tb_pkg.sv $(TOP_DIR)/spk_tb_link.sv $(TOP_DI
                      dv/checkers/spk_top_chk.sv
 TOP_GATE_TESTS    := top-stream-gate top-reset-gate
 
-$(TOP_GATE_DIR)/top-stream-gate.f: $(TOP_TB_DEPS) $(PNR_GATE_DEPS)
+$(TOP_GATE_DIR)/top-stream-gate.f: $(TOP_TB_DEPS) $(PNR_GATE_TOP_DEPS)
 	@mkdir -p $(TOP_GATE_DIR)
 	printf '%s\n' "+incdir+$(RTL_DIR)" "+incdir+$(TOP_DIR)" "+define+SPK_SMALL" \
-	  $(PNR_GATE_FILES) $(TOP_GATE_TB_FILES) > $@
+	  $(PNR_GATE_TOP_FILES) $(TOP_GATE_TB_FILES) > $@
 
 $(TOP_GATE_DIR)/top-reset-gate.f: $(TOP_DIR)/tb_spk_top_reset.sv $(PNR_GATE_DEPS)
 	@mkdir -p $(TOP_GATE_DIR)
