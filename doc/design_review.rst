@@ -392,3 +392,12 @@ cases below. Figures are layout estimates at the slow corner from
      - The decode uses sized positions, a header record function and
        per-context lane runs.
      - ``make test-rx_stream``.
+   * - 7
+     - The MSI-X pending pick searched all 536 entries with the PF first. It
+       was the worst path of spk_top, and a steady load of PF interrupts kept
+       the high VFs from sending at all.
+     - high
+     - The pick is two-level round robin, function then vector, with the
+       function registered between the levels and one message per cycle.
+       Specification section 13.2 gives the bound of FUNC_N - 1 messages.
+     - ``make test-msix-err`` (fair), ``make test-top-msix-fair``.

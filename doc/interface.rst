@@ -1841,8 +1841,24 @@ taken, by the rules below in order. The first rule that matches applies.
 A pending bit is sent as one MWr, and cleared, once its vector and its
 function are unmasked and f has MSI-X Enable and Bus Master Enable set and is
 not fenced. A request to a vector whose bit is pending therefore adds no
-second message. The pending bits of different vectors are sent in any order,
-at one per cycle that the posted queue allows.
+second message.
+
+Pending bits are sent by a two-level round-robin pick, at one message per
+cycle that the posted queue allows. The first level picks a function among
+those that have a pending bit that can be sent, starting after the function
+it picked last, and registers it. The second level picks a pending vector of
+the registered function, starting after the vector of that function sent
+last, and the message is taken in the same cycle. The registered function is
+kept until one of its vectors is taken, or dropped when it has none left that
+can be sent. A pending bit that can be sent is therefore taken at the
+earliest one cycle after its vector became pending and sendable.
+
+The pick bounds the wait of every function. From the cycle after a vector of
+function f is pending and can be sent, at most FUNC_N - 1 MSI-X messages of
+other functions are taken before one of f. With the PF and VF 63 of the large
+build both pending without pause, their messages therefore alternate after a
+start-up of at most two messages. The DOE vector is served ahead of the pick
+and is not counted.
 
 The MWr carries the Message Data of the entry as its one DW of payload to the
 Message Address. It has a 3 DW header when Message Upper Address is zero and
