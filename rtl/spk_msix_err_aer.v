@@ -85,6 +85,7 @@ module spk_msix_err_aer #(
 
   integer f;
   integer l;
+  integer j;
 
   function [4:0] unc_pos(input [2:0] k);
     case (k)
@@ -131,41 +132,65 @@ module spk_msix_err_aer #(
   // --------------------------------------------------------------------------
   // Event register
   // --------------------------------------------------------------------------
-  reg [       EVT_N-1:0] ev_valid_reg;
-  reg [EVT_N*FUNC_W-1:0] ev_func_reg;
-  reg [     EVT_N*4-1:0] ev_code_reg;
+  // Each lane is decoded before its register, into its kind as one bit, its
+  // PCI status bits and its function as one bit, to keep the decode off the
+  // logging paths of every function.
+  reg [       EVT_N-1:0] lane_aer;
+  reg [     EVT_N*3-1:0] lane_k;
+  reg [ EVT_N*BIT_N-1:0] lane_kind;
+  reg [     EVT_N*5-1:0] lane_pci;
+  reg [EVT_N*FUNC_N-1:0] lane_func;
+
+  always @* begin
+    for (l = 0; l < EVT_N; l = l + 1) begin
+      lane_aer[l]    = evt_valid[l];
+      lane_k[l*3+:3] = K_UNSUP;
+      case (evt_code[l*4+:4])
+        `SPK_EVT_UR: lane_k[l*3+:3] = K_UNSUP;
+        `SPK_EVT_CA_SENT, `SPK_EVT_MMIO_WR: lane_k[l*3+:3] = K_ABORT;
+        `SPK_EVT_UNX_CPL: lane_k[l*3+:3] = K_UNX;
+        `SPK_EVT_MALF: lane_k[l*3+:3] = K_MALF;
+        `SPK_EVT_POISON: lane_k[l*3+:3] = K_POISON;
+        `SPK_EVT_TIMEOUT: lane_k[l*3+:3] = K_TIMEOUT;
+        `SPK_EVT_IDE: lane_k[l*3+:3] = K_IDE;
+        default: lane_aer[l] = 1'b0;
+      endcase
+      for (j = 0; j < BIT_N; j = j + 1) begin
+        lane_kind[l*BIT_N+j] = lane_k[l*3+:3] == j[2:0];
+      end
+      lane_pci[l*5+:5] = 5'd0;
+      case (evt_code[l*4+:4])
+        `SPK_EVT_CA_SENT: lane_pci[l*5+P_SIG_TA] = 1'b1;
+        `SPK_EVT_POISON: lane_pci[l*5+P_PARITY] = 1'b1;
+        `SPK_EVT_RX_UR: lane_pci[l*5+P_REC_MA] = 1'b1;
+        `SPK_EVT_RX_CA: lane_pci[l*5+P_REC_TA] = 1'b1;
+        default: ;
+      endcase
+      for (f = 0; f < FUNC_N; f = f + 1) begin
+        lane_func[l*FUNC_N+f] = evt_valid[l] && evt_func[l*FUNC_W+:FUNC_W] == f[FUNC_W-1:0];
+      end
+    end
+  end
+
+  reg [       EVT_N-1:0] ev_aer_reg;
+  reg [     EVT_N*3-1:0] ev_k_reg;
+  reg [ EVT_N*BIT_N-1:0] ev_kind_reg;
+  reg [     EVT_N*5-1:0] ev_pci_reg;
+  reg [EVT_N*FUNC_N-1:0] ev_func_reg;
   reg [   EVT_N*128-1:0] ev_hdr_reg;
 
   always @(posedge clk) begin
     if (rst || link_reset) begin
-      ev_valid_reg <= {EVT_N{1'b0}};
+      ev_aer_reg  <= {EVT_N{1'b0}};
+      ev_func_reg <= {EVT_N * FUNC_N{1'b0}};
     end else begin
-      ev_valid_reg <= evt_valid;
+      ev_aer_reg  <= lane_aer;
+      ev_func_reg <= lane_func;
     end
-    ev_func_reg <= evt_func;
-    ev_code_reg <= evt_code;
+    ev_k_reg    <= lane_k;
+    ev_kind_reg <= lane_kind;
+    ev_pci_reg  <= lane_pci;
     ev_hdr_reg  <= evt_hdr;
-  end
-
-  // Lane decode
-  reg [  EVT_N-1:0] ev_aer;
-  reg [EVT_N*3-1:0] ev_k;
-
-  always @* begin
-    for (l = 0; l < EVT_N; l = l + 1) begin
-      ev_aer[l]    = ev_valid_reg[l];
-      ev_k[l*3+:3] = K_UNSUP;
-      case (ev_code_reg[l*4+:4])
-        `SPK_EVT_UR: ev_k[l*3+:3] = K_UNSUP;
-        `SPK_EVT_CA_SENT, `SPK_EVT_MMIO_WR: ev_k[l*3+:3] = K_ABORT;
-        `SPK_EVT_UNX_CPL: ev_k[l*3+:3] = K_UNX;
-        `SPK_EVT_MALF: ev_k[l*3+:3] = K_MALF;
-        `SPK_EVT_POISON: ev_k[l*3+:3] = K_POISON;
-        `SPK_EVT_TIMEOUT: ev_k[l*3+:3] = K_TIMEOUT;
-        `SPK_EVT_IDE: ev_k[l*3+:3] = K_IDE;
-        default: ev_aer[l] = 1'b0;
-      endcase
-    end
   end
 
   // --------------------------------------------------------------------------
@@ -235,16 +260,16 @@ module spk_msix_err_aer #(
       pci_set     = 5'd0;
       devsta_set  = 3'd0;
       for (l = EVT_N - 1; l >= 0; l = l - 1) begin
-        k = ev_k[l*3+:3];
-        fatal = bit_at(sev_reg[f], k);
+        k = ev_k_reg[l*3+:3];
+        fatal = |(sev_reg[f] & ev_kind_reg[l*BIT_N+:BIT_N]);
         class_en = (fatal ? cfg_err_en[f*4+E_FERE] : cfg_err_en[f*4+E_NFERE]) || cfg_serr_en;
         if (k == K_UNSUP) class_en = class_en && cfg_err_en[f*4+E_URRE];
-        if (ev_valid_reg[l] && ev_func_reg[l*FUNC_W+:FUNC_W] == f[FUNC_W-1:0]) begin
-          if (ev_aer[l]) begin
-            hit_bits[k] = 1'b1;
+        if (ev_func_reg[l*FUNC_N+f]) begin
+          if (ev_aer_reg[l]) begin
+            hit_bits = hit_bits | ev_kind_reg[l*BIT_N+:BIT_N];
             devsta_set[fatal?D_FED : D_NFED] = 1'b1;
             if (k == K_UNSUP) devsta_set[D_URD] = 1'b1;
-            if (!bit_at(mask_reg[f], k)) begin
+            if (!(|(mask_reg[f] & ev_kind_reg[l*BIT_N+:BIT_N]))) begin
               first_found = 1'b1;
               first_k     = k;
               first_hdr   = ev_hdr_reg[l*128+:128];
@@ -255,13 +280,7 @@ module spk_msix_err_aer #(
               end
             end
           end
-          case (ev_code_reg[l*4+:4])
-            `SPK_EVT_CA_SENT: pci_set[P_SIG_TA] = 1'b1;
-            `SPK_EVT_POISON: pci_set[P_PARITY] = 1'b1;
-            `SPK_EVT_RX_UR: pci_set[P_REC_MA] = 1'b1;
-            `SPK_EVT_RX_CA: pci_set[P_REC_TA] = 1'b1;
-            default: ;
-          endcase
+          pci_set = pci_set | ev_pci_reg[l*5+:5];
         end
       end
       if (set_se) pci_set[P_SIG_SE] = 1'b1;
@@ -345,7 +364,7 @@ module spk_msix_err_aer #(
       devsta_reg   <= devsta_next;
       pend_nf_reg  <= ((pend_nf_reg & ~msg_clear_nf) | nf_set) & ~if_fence & ~func_reset_vec;
       pend_fat_reg <= ((pend_fat_reg & ~msg_clear_fat) | fat_set) & ~if_fence & ~func_reset_vec;
-      aer_evt      <= |ev_aer;
+      aer_evt      <= |ev_aer_reg;
     end
   end
 

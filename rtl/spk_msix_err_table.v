@@ -91,6 +91,7 @@ module spk_msix_err_table #(
   localparam ENTRY_W = $clog2(ENTRY_N);
   localparam ENTRY_P = 1 << ENTRY_W;
   localparam [ENTRY_W-1:0] VF_BASE = PF_VEC - VF_VEC;
+  localparam integer VF_OFFSET = PF_VEC - VF_VEC;
   localparam [POST_W:0] POST_LIMIT = POST_N;
   localparam [15:0] FUNC_LIMIT = FUNC_N;
 
@@ -127,6 +128,19 @@ module spk_msix_err_table #(
 
   assign func_send_ok = func_exists & cfg_msix_en & ~cfg_msix_mask & cfg_bm_en & ~if_fence;
 
+  // The pick reads the function state a cycle late to keep the NumVFs
+  // compare off its path. The take checks the current state, so a function
+  // that has just lost the right to send sends nothing.
+  reg [FUNC_N-1:0] func_ready_reg;
+
+  always @(posedge clk) begin
+    if (rst || link_reset) begin
+      func_ready_reg <= {FUNC_N{1'b0}};
+    end else begin
+      func_ready_reg <= func_send_ok;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Mask and pending flops
   // --------------------------------------------------------------------------
@@ -138,63 +152,141 @@ module spk_msix_err_table #(
   // Padded to a power of two for reads at a computed index
   wire [ENTRY_P-1:0] pend_pad = ENTRY_P'(pend_reg);
   wire [ENTRY_P-1:0] mask_pad = ENTRY_P'(mask_reg);
-  wire [ENTRY_P-1:0] send_ok_pad = ENTRY_P'(entry_send_ok);
 
   always @* begin
     for (i = 0; i < ENTRY_N; i = i + 1) begin
-      entry_send_ok[i] = func_send_ok[func_of(i)];
+      entry_send_ok[i] = func_ready_reg[func_of(i)];
       entry_reset[i] = (func_reset_valid && func_reset_func == func_of(i)) ||
           (vf_reset_all && i >= PF_VEC);
     end
   end
 
   // --------------------------------------------------------------------------
-  // Pending candidate
+  // Pending pick, level 2: vector
   // --------------------------------------------------------------------------
-  // The candidate is registered, and the entry taken in this cycle is left out
-  // of the next candidate so that pending messages leave one per cycle.
-  reg                cand_valid_reg;
-  reg  [ENTRY_W-1:0] cand_entry_reg;
-  reg  [ FUNC_W-1:0] cand_func_reg;
-  wire               pend_take;
-  reg  [ENTRY_N-1:0] sendable;
-  reg  [ FUNC_N-1:0] func_has;
-  reg                cand_valid;
-  reg  [ENTRY_W-1:0] cand_entry;
-  reg  [ FUNC_W-1:0] cand_func;
-  reg  [        4:0] group_first;
-  reg                group_found;
+  // Every function picks its next vector in parallel, after the vector it sent
+  // last, and the registered function of level 1 selects one of the picks.
+  reg  [ ENTRY_N-1:0] sendable;
+  wire [  FUNC_N-1:0] func_has;
+  reg  [  FUNC_N-1:0] func_multi;
+  reg  [         4:0] pf_last_reg;
+  reg  [3*FUNC_N-1:3] vf_last_reg;
+  wire [         4:0] pf_pick;
+  wire [3*FUNC_N-1:0] vf_pick;
 
   always @* begin
     for (i = 0; i < ENTRY_N; i = i + 1) begin
-      sendable[i] = pend_reg[i] && !mask_reg[i] && entry_send_ok[i] &&
-          !(pend_take && cand_entry_reg == ENTRY_W'(i));
+      sendable[i] = pend_reg[i] && !mask_reg[i] && entry_send_ok[i];
     end
-    func_has = {FUNC_N{1'b0}};
+    func_multi[0] = |(sendable[PF_VEC-1:0] & (sendable[PF_VEC-1:0] - 32'd1));
+    for (i = 1; i < FUNC_N; i = i + 1) begin
+      func_multi[i] = |(sendable[VF_OFFSET+i*VF_VEC+:VF_VEC] &
+                        (sendable[VF_OFFSET+i*VF_VEC+:VF_VEC] - 8'd1));
+    end
+  end
+
+  spk_msix_err_rr #(
+      .N(PF_VEC),
+      .W(5)
+  ) u_pf_rr (
+      .req  (sendable[PF_VEC-1:0]),
+      .last (pf_last_reg),
+      .found(func_has[0]),
+      .index(pf_pick)
+  );
+
+  assign vf_pick[2:0] = 3'd0;
+
+  genvar f;
+  generate
+    for (f = 1; f < FUNC_N; f = f + 1) begin : g_vf_rr
+      spk_msix_err_rr #(
+          .N(VF_VEC),
+          .W(3)
+      ) u_vf_rr (
+          .req  (sendable[VF_OFFSET+f*VF_VEC+:VF_VEC]),
+          .last (vf_last_reg[3*f+:3]),
+          .found(func_has[f]),
+          .index(vf_pick[3*f+:3])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Pending pick, level 1: function
+  // --------------------------------------------------------------------------
+  // Round robin over the functions with a sendable pending bit, starting after
+  // the registered function. The registered function is left out when its
+  // last sendable vector is the one taken in this cycle, because its pending
+  // bit only clears at the edge.
+  reg  [FUNC_N-1:0] sel_onehot_reg;
+  reg  [FUNC_W-1:0] sel_func_reg;
+  reg               sel_valid_reg;
+  reg [ENTRY_W-1:0] sel_base_reg;
+  wire [FUNC_N-1:0] func_elig = func_has & ~(sel_onehot_reg & ~func_multi);
+  wire [FUNC_W-1:0] pick_func;
+  wire              pick_found;
+  reg  [FUNC_N-1:0] pick_func_onehot;
+  wire              pend_take;
+
+  spk_msix_err_rr #(
+      .N(FUNC_N),
+      .W(FUNC_W)
+  ) u_func_rr (
+      .req  (func_elig),
+      .last (sel_func_reg),
+      .found(pick_found),
+      .index(pick_func)
+  );
+
+  always @* begin
+    pick_func_onehot = {FUNC_N{1'b0}};
+    pick_func_onehot[pick_func] = pick_found;
+  end
+
+  // --------------------------------------------------------------------------
+  // Pending take
+  // --------------------------------------------------------------------------
+  reg [ENTRY_N-1:0] take_onehot;
+
+  wire cand_pick = sel_valid_reg && |(sel_onehot_reg & func_has);
+  wire cand_ok = cand_pick && |(sel_onehot_reg & func_send_ok);
+  wire [4:0] cand_vec = sel_onehot_reg[0] ? pf_pick : {2'b00, vf_pick[3*sel_func_reg+:3]};
+  wire [ENTRY_W-1:0] cand_entry = sel_base_reg | ENTRY_W'(cand_vec);
+
+  // The function stays registered until one of its vectors is taken
+  wire sel_load = !sel_valid_reg || pend_take || !cand_pick;
+
+  always @* begin
     for (i = 0; i < ENTRY_N; i = i + 1) begin
-      if (sendable[i]) func_has[func_of(i)] = 1'b1;
+      if (i < PF_VEC) take_onehot[i] = sel_onehot_reg[0] && pf_pick == 5'(i);
+      else take_onehot[i] = sel_onehot_reg[func_of(i)] &&
+          vf_pick[3*func_of(i)+:3] == 3'((i - PF_VEC) % VF_VEC);
     end
-    cand_func = {FUNC_W{1'b0}};
-    for (i = FUNC_N - 1; i >= 0; i = i - 1) begin
-      if (func_has[i]) cand_func = FUNC_W'(i);
-    end
-    group_first = 5'd0;
-    group_found = 1'b0;
-    for (i = PF_VEC - 1; i >= 0; i = i - 1) begin
-      if (cand_func == {FUNC_W{1'b0}}) begin
-        if (sendable[i]) begin
-          group_first = 5'(i);
-          group_found = 1'b1;
-        end
-      end else if (i < VF_VEC) begin
-        if (sendable[entry_of(cand_func, 5'(i))]) begin
-          group_first = 5'(i);
-          group_found = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst || link_reset) begin
+      sel_valid_reg  <= 1'b0;
+      sel_func_reg   <= {FUNC_W{1'b0}};
+      sel_onehot_reg <= {FUNC_N{1'b0}};
+      sel_base_reg   <= {ENTRY_W{1'b0}};
+      pf_last_reg    <= 5'd0;
+      vf_last_reg    <= {3 * (FUNC_N - 1) {1'b0}};
+    end else begin
+      if (sel_load) begin
+        sel_valid_reg  <= pick_found;
+        sel_onehot_reg <= pick_func_onehot;
+        if (pick_found) begin
+          sel_func_reg <= pick_func;
+          sel_base_reg <= entry_of(pick_func, 5'd0);
         end
       end
+      if (pend_take && sel_onehot_reg[0]) pf_last_reg <= pf_pick;
+      for (i = 1; i < FUNC_N; i = i + 1) begin
+        if (pend_take && sel_onehot_reg[i]) vf_last_reg[3*i+:3] <= vf_pick[3*i+:3];
+      end
     end
-    cand_valid = |func_has && group_found;
-    cand_entry = entry_of(cand_func, group_first);
   end
 
   // --------------------------------------------------------------------------
@@ -217,12 +309,10 @@ module spk_msix_err_table #(
       (mx_req_write || (!cpl_busy && !(s1_valid_reg && s1_host_reg)));
   wire irq_slot = live && !host_take && post_room;
   wire doe_take = irq_slot && doe_pend_reg;
-  wire                cand_ok = cand_valid_reg && pend_pad[cand_entry_reg] &&
-      !mask_pad[cand_entry_reg] && send_ok_pad[cand_entry_reg];
   assign pend_take = irq_slot && !doe_pend_reg && cand_ok;
-  wire new_take = irq_slot && !doe_pend_reg && !cand_ok && !msg_wait && s_msix_valid;
+  wire new_take = irq_slot && !doe_pend_reg && !cand_pick && !msg_wait && s_msix_valid;
 
-  assign s_msix_ready = irq_slot && !doe_pend_reg && !cand_ok && !msg_wait;
+  assign s_msix_ready = irq_slot && !doe_pend_reg && !cand_pick && !msg_wait;
   assign mx_req_ready = host_take;
   assign irq_issue    = doe_take || pend_take || new_take;
 
@@ -297,7 +387,7 @@ module spk_msix_err_table #(
   // full-width address. The rows above ENTRY_N are never addressed.
   wire irq_read = doe_take || pend_take || new_send;
   wire [ENTRY_W-1:0] irq_entry = doe_take ? {ENTRY_W{1'b0}} :
-      pend_take ? cand_entry_reg : req_entry;
+      cand_pick ? cand_entry : req_entry;
   wire host_rd = host_take && !mx_req_write && host_size_ok && !host_pba;
   wire [ENTRY_W-1:0] ram_addr = host_take ? host_entry : irq_entry;
   wire [31:2] ram_lo;
@@ -348,15 +438,9 @@ module spk_msix_err_table #(
       mask_reg       <= {ENTRY_N{1'b1}};
       pend_reg       <= {ENTRY_N{1'b0}};
       doe_pend_reg   <= 1'b0;
-      cand_valid_reg <= 1'b0;
-      cand_entry_reg <= {ENTRY_W{1'b0}};
-      cand_func_reg  <= {FUNC_W{1'b0}};
     end else begin
       if (wr_dw[3]) begin
         mask_reg[host_entry] <= wr_mask;
-      end
-      if (pend_take) begin
-        pend_reg[cand_entry_reg] <= 1'b0;
       end
       if (new_pend) begin
         pend_reg[req_entry] <= 1'b1;
@@ -370,14 +454,14 @@ module spk_msix_err_table #(
         doe_pend_reg <= 1'b1;
       end
       for (i = 0; i < ENTRY_N; i = i + 1) begin
+        if (pend_take && take_onehot[i]) begin
+          pend_reg[i] <= 1'b0;
+        end
         if (entry_reset[i]) begin
           mask_reg[i] <= 1'b1;
           pend_reg[i] <= 1'b0;
         end
       end
-      cand_valid_reg <= cand_valid;
-      cand_entry_reg <= cand_entry;
-      cand_func_reg  <= cand_func;
     end
   end
 
@@ -425,7 +509,7 @@ module spk_msix_err_table #(
       s1_send_reg  <= !host_take && (doe_send || pend_take || new_send);
     end
     s1_func_reg    <= host_take ? mx_req_func : doe_take ? {FUNC_W{1'b0}} :
-        pend_take ? cand_func_reg : req_func;
+        pend_take ? sel_func_reg : req_func;
     s1_mask_reg <= mask_pad[host_entry];
     s1_pba_reg <= pba_value;
     s1_pba_sel_reg <= host_pba;

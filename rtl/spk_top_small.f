@@ -36,6 +36,7 @@ rtl/spk_mmio_write.v
 rtl/spk_msix_err.v
 rtl/spk_msix_err_aer.v
 rtl/spk_msix_err_post.v
+rtl/spk_msix_err_rr.v
 rtl/spk_msix_err_table.v
 rtl/spk_ram_1r1w.v
 rtl/spk_ram_sp.v

@@ -2,6 +2,7 @@
 // spk_msix_err_chk.sv : MSI-X and error unit assertions
 // ============================================================================
 module spk_msix_err_chk #(
+    parameter FUNC_N = 64,
     parameter FUNC_W = 6,
     parameter POST_N = 4,
     parameter POST_W = 3
@@ -34,7 +35,10 @@ module spk_msix_err_chk #(
     input wire              irq_push_valid,
     input wire              msg_valid,
     input wire              msg_ready,
-    input wire              msg_fatal
+    input wire              msg_fatal,
+    input wire              pend_take,
+    input wire [FUNC_N-1:0] pend_func_has,
+    input wire [FUNC_N-1:0] pend_sel_onehot
 );
 
   // No request is taken while the unit is in reset
@@ -94,9 +98,35 @@ module spk_msix_err_chk #(
       s_msix_vector
   ));
 
+  // Pending pick fairness: once a function has had a sendable pending vector
+  // for a cycle, at most FUNC_N - 1 pending MWrs of other functions are taken
+  // before one of its own.
+  reg [FUNC_N-1:0] has_past;
+  reg [       7:0] wait_count[FUNC_N];
+
+  always @(posedge clk) begin
+    if (rst || link_reset) begin
+      has_past <= '0;
+      for (int f = 0; f < FUNC_N; f++) wait_count[f] <= 8'd0;
+    end else begin
+      has_past <= pend_func_has;
+      for (int f = 0; f < FUNC_N; f++) begin
+        if (!pend_func_has[f] || (pend_take && pend_sel_onehot[f])) wait_count[f] <= 8'd0;
+        else if (pend_take && has_past[f]) wait_count[f] <= wait_count[f] + 8'd1;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < FUNC_N; g++) begin : g_fair
+    a_pend_fair :
+    assert property (@(posedge clk) disable iff (rst || link_reset)
+                     wait_count[g] <= 8'(FUNC_N - 1));
+  end
+
 endmodule
 
 bind spk_msix_err spk_msix_err_chk #(
+    .FUNC_N(FUNC_N),
     .FUNC_W(FUNC_W),
     .POST_N(POST_N),
     .POST_W(POST_W)
@@ -129,5 +159,8 @@ bind spk_msix_err spk_msix_err_chk #(
     .irq_push_valid      (irq_push_valid),
     .msg_valid           (msg_valid),
     .msg_ready           (msg_ready),
-    .msg_fatal           (msg_fatal)
+    .msg_fatal           (msg_fatal),
+    .pend_take           (u_table.pend_take),
+    .pend_func_has       (u_table.func_has),
+    .pend_sel_onehot     (u_table.sel_onehot_reg)
 );

@@ -886,6 +886,117 @@ module tb_msix_err;
     match_mwr(1, "burst under backpressure");
   endtask
 
+  // --------------------------------------------------------------------------
+  // Fairness of the pending pick
+  // --------------------------------------------------------------------------
+  // Every listed vector pends behind the Function Mask, which then clears for
+  // all functions at once. The MWrs must leave one per cycle, each function
+  // must wait for at most FUNC_N - 1 MWrs of others, and the vectors of one
+  // function must leave in round-robin order. The rate is only checked
+  // without backpressure.
+  int mwr_cycle_q[$];
+  bit log_mwr_cycles = 0;
+
+  always @(posedge clk) begin
+    if (log_mwr_cycles && mx_p_tx_valid && mx_p_tx_ready && hbyte(mx_p_tx_hdr, 0) != 8'h30) begin
+      mwr_cycle_q.push_back(cycle);
+    end
+  end
+
+  task automatic fair_round(input bit only_pf_last, input string what);
+    int n;
+    int since[FUNC_N];
+    int left[FUNC_N];
+    int last_vec[FUNC_N];
+    int wraps[FUNC_N];
+    int worst = 0;
+    int gaps = 0;
+    int turns = 0;
+    mwr_t seq[$];
+
+    cfg_msix_mask = '1;
+    tick();
+    for (int f = 0; f < FUNC_N; f++) begin
+      left[f] = 0;
+      since[f] = 0;
+      last_vec[f] = -1;
+      wraps[f] = 0;
+      if (only_pf_last && f != 0 && f != FUNC_N - 1) continue;
+      for (int v = 0; v < vec_n(f); v++) begin
+        msix_req(f, v);
+        left[f]++;
+      end
+    end
+    wait_idle();
+    match_mwr(1, {what, ": requests pend"});
+
+    mwr_cycle_q.delete();
+    log_mwr_cycles = 1;
+    cfg_msix_mask = '0;
+    tick();
+    model_flush_pending();
+    wait_idle();
+    log_mwr_cycles = 0;
+    drain_post();
+    seq = got_mwr;
+    n = seq.size();
+    match_mwr(0, {what, ": pending MWrs"});
+
+    // One MWr per cycle from the first to the last
+    for (int i = 1; i < mwr_cycle_q.size(); i++) begin
+      if (mwr_cycle_q[i] != mwr_cycle_q[i-1] + 1) gaps++;
+    end
+    check(mwr_cycle_q.size() == n && (gaps == 0 || random_ready), $sformatf(
+          "%s: %0d MWrs with %0d gaps", what, mwr_cycle_q.size(), gaps));
+
+    // Wait of every function that still has MWrs to send
+    foreach (seq[i]) begin
+      int f = seq[i].f;
+      int v = seq[i].data[7:0];
+      check(seq[i].data[15:8] == 8'(f), $sformatf("%s: MWr %0d of function %0d", what, i, f));
+      for (int g = 0; g < FUNC_N; g++) begin
+        if (g != f && left[g] > 0) begin
+          since[g]++;
+          if (since[g] > worst) worst = since[g];
+        end
+      end
+      since[f] = 0;
+      left[f]--;
+      if (last_vec[f] >= 0 && v != (last_vec[f] + 1) % vec_n(f)) wraps[f]++;
+      last_vec[f] = v;
+      if (i > 0 && seq[i].f != seq[i-1].f) turns++;
+    end
+    check(worst <= FUNC_N - 1, $sformatf(
+          "%s: a function waited for %0d MWrs of others, bound %0d", what, worst, FUNC_N - 1));
+    for (int f = 0; f < FUNC_N; f++) begin
+      check(left[f] == 0 && wraps[f] == 0, $sformatf(
+            "%s: function %0d vectors out of round-robin order", what, f));
+    end
+    if (only_pf_last && FUNC_N > 1) begin
+      // PF and the last VF alternate while both have vectors left
+      check(turns >= 2 * VF_VEC - 1, $sformatf("%s: %0d alternations", what, turns));
+    end
+    $display("%s: %0d MWrs, worst wait %0d, %0d gaps", what, n, worst, gaps);
+  endtask
+
+  task automatic test_fair();
+    enable_all();
+    for (int f = 0; f < FUNC_N; f++) begin
+      for (int v = 0; v < vec_n(f); v++) begin
+        program_entry(f, v, 0);
+        write_dw(f, v, 2, {16'hFA1E, 8'(f), 8'(v)});
+      end
+    end
+    tick(5);
+    fair_round(0, "every vector");
+    fair_round(1, "PF and last VF");
+    random_ready = 1;
+    fair_round(0, "every vector under backpressure");
+    random_ready = 0;
+    mx_p_tx_ready = 1;
+    mx_p_tx_data_ready = 1;
+  endtask
+
   task automatic test_random();
     enable_all();
     for (int f = 0; f < FUNC_N; f++) for (int v = 0; v < vec_n(f); v++) program_entry(f, v, 0);
@@ -1332,6 +1443,7 @@ module tb_msix_err;
       end
       "mask": test_mask();
       "burst": test_burst();
+      "fair": test_fair();
       "random": test_random();
       "reset": test_reset();
       "aer": test_aer();

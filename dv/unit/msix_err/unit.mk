@@ -7,11 +7,12 @@ MSIX_RTL   := $(RTL_DIR)/spk_msix_err.v \
               $(RTL_DIR)/spk_msix_err_table.v \
               $(RTL_DIR)/spk_msix_err_aer.v \
               $(RTL_DIR)/spk_msix_err_post.v \
+              $(RTL_DIR)/spk_msix_err_rr.v \
               $(RTL_DIR)/spk_ram_sp.v
 MSIX_SRC   := $(MSIX_DIR)/tb_msix_err.sv \
               dv/checkers/spk_msix_err_chk.sv \
               $(MSIX_RTL)
-MSIX_MODES := table mask burst aer random reset
+MSIX_MODES := table mask burst aer random reset fair
 
 .PHONY: test-msix-err lint-msix-err
 test-msix-err:
