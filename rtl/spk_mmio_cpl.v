@@ -104,15 +104,18 @@ module spk_mmio_cpl #(
 
   wire [10:0] r_a = {10'd0, r_addr[2]};
   wire [11:0] r_s0 = {1'b0, r_idx_reg, 1'b0};
-  wire [11:0] r_j0 = r_s0 - {1'b0, r_a};
-  wire r_dw0 = (r_s0 >= {1'b0, r_a}) && (r_j0 < {1'b0, r_len});
-  wire r_dw1 = (r_j0 + 12'd1 < {1'b0, r_len});
+  wire [10:0] r_j0 = r_s0[10:0] - r_a;
+  // The DW lane tests compare the beat index against the length plus the
+  // start offset, so no subtraction sits in front of the assembly enables.
+  wire [11:0] r_len_end = {1'b0, r_len} + {1'b0, r_a};
+  wire r_dw0 = (r_idx_reg != 10'd0 || !r_addr[2]) && (r_s0 < r_len_end);
+  wire r_dw1 = {1'b0, r_idx_reg, 1'b1} < r_len_end;
   wire [2:0] r_next_off = r_addr[5:3] + r_idx_reg[2:0] + 3'd1;
   wire r_chunk_end = (r_next_off == 3'd0) || r_last_beat;
   wire r_bad = (skip_go || m_mmio_rresp[1] || if_fence[r_func]) && !r_err_reg;
 
   // completion fields for the chunk closing now
-  wire [10:0] c_start = asm_n_reg == 5'd0 ? (r_dw0 ? r_j0[10:0] : r_j0[10:0] + 11'd1) :
+  wire [10:0] c_start = asm_n_reg == 5'd0 ? (r_dw0 ? r_j0 : r_j0 + 11'd1) :
       asm_start_reg;
   wire [4:0] c_n = asm_n_reg + {4'd0, r_dw0} + {4'd0, r_dw1};
   /* verilator lint_off UNUSEDSIGNAL */

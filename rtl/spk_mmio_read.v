@@ -239,34 +239,65 @@ module spk_mmio_read #(
   // byte count plus the first byte offset, so a later completion's count
   // takes one subtraction
   wire [12:0] np_bytes_from_dw = np_bytes + {11'd0, fb};
-  wire [RQ_W-1:0] rq_head;
+  // --------------------------------------------------------------------------
+  // Read queue
+  // --------------------------------------------------------------------------
+  // Show-ahead queue whose head entry is kept in its own register, loaded
+  // with the entry that will be at the head in the next cycle. The completion
+  // logic then starts at a flop instead of behind the queue read mux.
+  wire [RQ_W-1:0] rq_push_data = {
+    mq_np_lbe,
+    mq_np_fbe,
+    np_bytes_from_dw,
+    mq_np_tc,
+    mq_np_attr,
+    mq_np_tag,
+    mq_np_reqid,
+    np_bytes,
+    fb,
+    mq_np_len_dw,
+    mq_np_addr,
+    mq_np_func
+  };
 
-  spk_rx_stream_fifo #(
-      .WIDTH(RQ_W),
-      .DEPTH(RQ_N)
-  ) u_read_queue (
-      .clk(clk),
-      .rst(flush),
-      .push(np_queue),
-      .push_data({
-        mq_np_lbe,
-        mq_np_fbe,
-        np_bytes_from_dw,
-        mq_np_tc,
-        mq_np_attr,
-        mq_np_tag,
-        mq_np_reqid,
-        np_bytes,
-        fb,
-        mq_np_len_dw,
-        mq_np_addr,
-        mq_np_func
-      }),
-      .pop(rq_pop),
-      .head(rq_head),
-      .empty(rq_empty),
-      .full(rq_full)
-  );
+  reg  [RQ_W-1:0] rq_mem_reg       [0:RQ_N-1];
+  reg  [RQ_W-1:0] rq_head_reg;
+  reg  [RQ_CW-1:0] rq_count_reg;
+  reg  [RQ_PW-1:0] rq_put_ptr_reg;
+  reg  [RQ_PW-1:0] rq_get_ptr_reg;
+
+  wire rq_do_push = np_queue && (rq_count_reg != RQ_N[RQ_CW-1:0]);
+  wire rq_do_pop = rq_pop && (rq_count_reg != {RQ_CW{1'b0}});
+  wire [RQ_PW-1:0] rq_put_ptr_inc = (rq_put_ptr_reg == RQ_N[RQ_PW-1:0] - 1'b1) ? {RQ_PW{1'b0}} :
+      rq_put_ptr_reg + 1'b1;
+  wire [RQ_PW-1:0] rq_get_ptr_inc = (rq_get_ptr_reg == RQ_N[RQ_PW-1:0] - 1'b1) ? {RQ_PW{1'b0}} :
+      rq_get_ptr_reg + 1'b1;
+
+  // Head candidates for a pop and for no pop
+  wire [RQ_W-1:0] rq_head_after_pop = (rq_do_push && rq_put_ptr_reg == rq_get_ptr_inc) ?
+      rq_push_data : rq_mem_reg[rq_get_ptr_inc];
+  wire [RQ_W-1:0] rq_head_kept = (rq_do_push && rq_count_reg == {RQ_CW{1'b0}}) ?
+      rq_push_data : rq_head_reg;
+
+  always @(posedge clk) begin
+    if (flush) begin
+      rq_count_reg   <= {RQ_CW{1'b0}};
+      rq_put_ptr_reg <= {RQ_PW{1'b0}};
+      rq_get_ptr_reg <= {RQ_PW{1'b0}};
+    end else begin
+      if (rq_do_push && !rq_do_pop) rq_count_reg <= rq_count_reg + 1'b1;
+      else if (!rq_do_push && rq_do_pop) rq_count_reg <= rq_count_reg - 1'b1;
+      if (rq_do_push) rq_put_ptr_reg <= rq_put_ptr_inc;
+      if (rq_do_pop) rq_get_ptr_reg <= rq_get_ptr_inc;
+    end
+    if (rq_do_push) rq_mem_reg[rq_put_ptr_reg] <= rq_push_data;
+    rq_head_reg <= rq_do_pop ? rq_head_after_pop : rq_head_kept;
+  end
+
+  wire [RQ_W-1:0] rq_head = rq_head_reg;
+
+  assign rq_empty = rq_count_reg == {RQ_CW{1'b0}};
+  assign rq_full  = rq_count_reg == RQ_N[RQ_CW-1:0];
 
   assign r_func = rq_head[0+:FUNC_W];
   assign r_addr = rq_head[FUNC_W+:32];
@@ -290,8 +321,48 @@ module spk_mmio_read #(
   reg [RQ_N-1:0] rq_cut_reg;
   reg [9:0] rq_beats_reg[0:RQ_N-1];
 
-  assign r_beats = rq_beats_reg[rq_rd_ptr_reg];
-  assign r_cut = rq_cut_reg[rq_rd_ptr_reg];
+  // The head entry is also kept in registers, each loaded with the value its
+  // entry will hold in the next cycle.
+  reg  [      9:0] head_beats_reg;
+  reg              head_cut_reg;
+  wire [RQ_PW-1:0] rq_rd_ptr_inc = (rq_rd_ptr_reg == RQ_N[RQ_PW-1:0] - 1'b1) ? {RQ_PW{1'b0}} :
+      rq_rd_ptr_reg + 1'b1;
+  wire [      9:0] np_beats_entry = np_fenced ? 10'd0 : np_beats[10:1];
+
+  function [10:0] entry_next(input [RQ_PW-1:0] index, input [9:0] beats, input cut,
+                             input queue, input [RQ_PW-1:0] queue_index, input queue_cut,
+                             input [9:0] queue_beats, input cut_now,
+                             input [RQ_PW-1:0] cut_index, input [9:0] cut_beats);
+    begin
+      if (queue) begin
+        entry_next = (queue_index == index) ? {queue_cut, queue_beats} : {cut, beats};
+      end else if (cut_now && cut_index == index) begin
+        entry_next = {1'b1, beats - cut_beats};
+      end else begin
+        entry_next = {cut, beats};
+      end
+    end
+  endfunction
+
+  wire [10:0] head_stay = entry_next(
+      rq_rd_ptr_reg, rq_beats_reg[rq_rd_ptr_reg], rq_cut_reg[rq_rd_ptr_reg], np_queue,
+      rq_wr_ptr_reg, np_fenced, np_beats_entry, ar_cut, ar_ptr_reg, ar_left_reg
+  );
+  wire [10:0] head_pop = entry_next(
+      rq_rd_ptr_inc, rq_beats_reg[rq_rd_ptr_inc], rq_cut_reg[rq_rd_ptr_inc], np_queue,
+      rq_wr_ptr_reg, np_fenced, np_beats_entry, ar_cut, ar_ptr_reg, ar_left_reg
+  );
+
+  always @(posedge clk) begin
+    if (flush) begin
+      {head_cut_reg, head_beats_reg} <= {rq_cut_reg[0], rq_beats_reg[0]};
+    end else begin
+      {head_cut_reg, head_beats_reg} <= rq_pop ? head_pop : head_stay;
+    end
+  end
+
+  assign r_beats = head_beats_reg;
+  assign r_cut = head_cut_reg;
 
   always @(posedge clk) begin
     if (flush) begin
