@@ -166,6 +166,7 @@ module spk_rx_router #(
   wire [     SEG_N*8-1:0] r1_vf_index;
   wire [       SEG_N-1:0] r1_vf_fits;
   wire [SEG_N*FUNC_W-1:0] r1_cand_func;
+  wire [SEG_N*FUNC_N-1:0] r1_cand_onehot;
   wire [       SEG_N-1:0] r1_busy_valid;
   wire [SEG_N*FUNC_W-1:0] r1_busy_func;
   wire [        WF_W-1:0] r1_wf;
@@ -252,6 +253,7 @@ module spk_rx_router #(
       .r1_vf_index    (r1_vf_index),
       .r1_vf_fits     (r1_vf_fits),
       .r1_cand_func   (r1_cand_func),
+      .r1_cand_onehot (r1_cand_onehot),
       .r1_busy_valid  (r1_busy_valid),
       .r1_busy_func   (r1_busy_func),
       .r1_wf          (r1_wf),
@@ -301,6 +303,7 @@ module spk_rx_router #(
           .vf_index     (r1_vf_index[g*8+:8]),
           .vf_fits      (r1_vf_fits[g]),
           .cand_func    (r1_cand_func[g*FUNC_W+:FUNC_W]),
+          .cand_onehot  (r1_cand_onehot[g*FUNC_N+:FUNC_N]),
           .data_dw      (r1_data[g*SEG_W+96+:32]),
           .wf_decision  (r1_wf),
           .forward_valid(r1_fwd_valid && r1_fwd_after[g]),

@@ -25,6 +25,7 @@ module spk_rx_router_disp #(
     input wire [           7:0] vf_index,
     input wire                  vf_fits,
     input wire [    FUNC_W-1:0] cand_func,
+    input wire [    FUNC_N-1:0] cand_onehot,
     input wire [          31:0] data_dw,
     input wire [ `SPK_WF_W-1:0] wf_decision,
 
@@ -97,19 +98,47 @@ module spk_rx_router_disp #(
       cfg_vf_en && cfg_vf_mse;
   wire bar_hit = pf_hit || vf_hit;
   wire [FUNC_W-1:0] mem_func = bar_hit ? cand_func : {FUNC_W{1'b0}};
-  wire mem_hit = bar_hit && cfg_mem_en[cand_func];
+  // Selects by the one-hot copy of the candidate
+  reg [    IF_W-1:0] state;
+  reg                sel_mem_en;
+  reg                sel_bound;
+  reg [STREAM_W-1:0] sel_stream;
+  reg                sel_fence;
+  reg                sel_rx_block;
+  reg [         2:0] sel_mps;
+  integer            f;
+
+  always @* begin
+    state        = {IF_W{1'b0}};
+    sel_mem_en   = 1'b0;
+    sel_bound    = 1'b0;
+    sel_stream   = {STREAM_W{1'b0}};
+    sel_fence    = 1'b0;
+    sel_rx_block = 1'b0;
+    sel_mps      = 3'd0;
+    for (f = 0; f < FUNC_N; f = f + 1) begin
+      state        = state | (if_state[f*IF_W+:IF_W] & {IF_W{cand_onehot[f]}});
+      sel_mem_en   = sel_mem_en | (cfg_mem_en[f] && cand_onehot[f]);
+      sel_bound    = sel_bound | (if_bound[f] && cand_onehot[f]);
+      sel_stream   = sel_stream | (if_stream[f*STREAM_W+:STREAM_W] & {STREAM_W{cand_onehot[f]}});
+      sel_fence    = sel_fence | (if_fence[f] && cand_onehot[f]);
+      sel_rx_block = sel_rx_block | (if_rx_block[f] && cand_onehot[f]);
+      sel_mps      = sel_mps | (cfg_mps[f*3+:3] & {3{cand_onehot[f]}});
+    end
+  end
+
+  wire mem_hit = bar_hit && sel_mem_en;
 
   // State and protection, with the ERROR of an earlier segment of this
   // beat forwarded because the state flops show it one cycle later
-  wire [IF_W-1:0] state = if_state[cand_func*IF_W+:IF_W];
   wire locked = state == `SPK_IF_LOCKED || state == `SPK_IF_RUN;
   wire              forward = forward_valid && locked &&
       (forward_func == cand_func || (forward_vfs && cand_func != 0) || forward_all);
-  wire              on_stream = pfx && if_bound[cand_func] &&
-      (stream == {{(8 - STREAM_W) {1'b0}}, if_stream[cand_func*STREAM_W+:STREAM_W]});
-  wire              allowed = !if_fence[cand_func] && !if_rx_block[cand_func] && !forward &&
+  wire              on_stream = pfx && sel_bound &&
+      (stream == {{(8 - STREAM_W) {1'b0}}, sel_stream});
+  wire              allowed = !sel_fence && !sel_rx_block && !forward &&
       ((state == `SPK_IF_UNLOCKED && !pfx) || (state == `SPK_IF_RUN && on_stream));
-  wire over_mps = length_dw > mps_dw(cfg_mps[cand_func*3+:3]);
+  wire over_mps = length_dw > mps_dw(sel_mps);
   wire mem_deliver = mem_hit && allowed;
 
   // Reserved status values count as UR. CRS only answers configuration

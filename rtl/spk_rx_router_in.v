@@ -90,6 +90,7 @@ module spk_rx_router_in #(
     output wire [          SEG_N*8-1:0] r1_vf_index,
     output wire [            SEG_N-1:0] r1_vf_fits,
     output wire [     SEG_N*FUNC_W-1:0] r1_cand_func,
+    output wire [     SEG_N*FUNC_N-1:0] r1_cand_onehot,
     output wire [            SEG_N-1:0] r1_busy_valid,
     output wire [     SEG_N*FUNC_W-1:0] r1_busy_func,
     output wire [        `SPK_WF_W-1:0] r1_wf,
@@ -187,6 +188,9 @@ module spk_rx_router_in #(
   wire [       SEG_N-1:0] busy_valid;
   wire [SEG_N*FUNC_W-1:0] busy_func;
   wire [SEG_N*FUNC_W-1:0] cand_func;
+  // Decoded before the stage register, so that the state lookups of stage 2
+  // start at a flop
+  wire [SEG_N*FUNC_N-1:0] cand_onehot;
   wire [       SEG_N-1:0] vf_fits;
   wire [       SEG_N-1:0] cpl_quiet;
   wire [    SEG_N*32-1:0] cfg_data;
@@ -277,6 +281,7 @@ module spk_rx_router_in #(
       wire [FUNC_W-1:0] mem_func = pf_hit[g] ? {FUNC_W{1'b0}} : vf_func[FUNC_W-1:0];
       assign vf_fits[g] = ({23'd0, vf_func} < FUNC_N);
       assign cand_func[g*FUNC_W+:FUNC_W] = mem_func;
+      assign cand_onehot[g*FUNC_N+:FUNC_N] = {{(FUNC_N - 1) {1'b0}}, 1'b1} << mem_func;
       wire              mem_known = pf_hit[g] || (vf_near[g] && vf_fits[g]);
       assign busy_valid[g] = s1_sop[g] && ((is_mem && mem_known) || cfg_go[g] ||
                                            kind == `SPK_KIND_UNSUP_NP);
@@ -366,6 +371,7 @@ module spk_rx_router_in #(
   reg [     SEG_N*8-1:0] r1_vf_index_reg;
   reg [       SEG_N-1:0] r1_vf_fits_reg;
   reg [SEG_N*FUNC_W-1:0] r1_cand_func_reg;
+  reg [SEG_N*FUNC_N-1:0] r1_cand_onehot_reg;
   reg [       SEG_N-1:0] r1_busy_valid_reg;
   reg [SEG_N*FUNC_W-1:0] r1_busy_func_reg;
   reg [        WF_W-1:0] r1_wf_reg;
@@ -407,6 +413,7 @@ module spk_rx_router_in #(
       r1_vf_index_reg  <= vf_index;
       r1_vf_fits_reg   <= vf_fits;
       r1_cand_func_reg <= cand_func;
+      r1_cand_onehot_reg <= cand_onehot;
       r1_busy_func_reg <= busy_func;
       r1_wf_reg        <= wf_valid ? wf_decision : `SPK_WF_ALLOW;
       r1_fwd_valid_reg <= evt_now;
@@ -442,6 +449,7 @@ module spk_rx_router_in #(
   assign r1_vf_index   = r1_vf_index_reg;
   assign r1_vf_fits    = r1_vf_fits_reg;
   assign r1_cand_func  = r1_cand_func_reg;
+  assign r1_cand_onehot = r1_cand_onehot_reg;
   assign r1_busy_valid = r1_busy_valid_reg;
   assign r1_busy_func  = r1_busy_func_reg;
   assign r1_wf         = r1_wf_reg;

@@ -47,14 +47,23 @@ module spk_rx_router_queue #(
   // --------------------------------------------------------------------------
   // Pointers
   // --------------------------------------------------------------------------
+  // The room flag is registered from the next count, because it gates the
+  // advance of the whole router pipeline.
+  localparam [PTR_W:0] ROOM_LIMIT = DEPTH - WR_N - HOLD_N;
+
+  reg            room_reg;
+  wire [PTR_W:0] count_next = count_reg + push_count - {{PTR_W{1'b0}}, pop};
+
   always @(posedge clk) begin
     if (rst) begin
       head_reg  <= {PTR_W{1'b0}};
       tail_reg  <= {PTR_W{1'b0}};
       count_reg <= {(PTR_W + 1) {1'b0}};
+      room_reg  <= 1'b1;
     end else begin
       tail_reg  <= tail_reg + push_count[PTR_W-1:0];
-      count_reg <= count_reg + push_count - {{PTR_W{1'b0}}, pop};
+      count_reg <= count_next;
+      room_reg  <= (count_next <= ROOM_LIMIT);
       if (pop) begin
         head_reg <= head_reg + 1'b1;
       end
@@ -72,7 +81,7 @@ module spk_rx_router_queue #(
     end
   end
 
-  assign room    = (count_reg <= DEPTH - WR_N - HOLD_N);
+  assign room    = room_reg;
   assign m_valid = (count_reg != 0);
   assign m_data  = entry_reg[head_reg];
 
