@@ -97,13 +97,6 @@ module spk_tdi #(
   // accepted just before the block became visible has raised its busy bit.
   localparam [1:0] SETTLE_LAST = 2'd3;
 
-  localparam [2:0] C_IDLE = 3'd0;
-  localparam [2:0] C_EXEC = 3'd1;
-  localparam [2:0] C_WAIT = 3'd2;
-  localparam [2:0] C_SNAP = 3'd3;
-  localparam [2:0] C_ZERO = 3'd4;
-  localparam [2:0] C_DONE = 3'd5;
-
   localparam [1:0] SC_IDLE = 2'd0;
   localparam [1:0] SC_REQ = 2'd1;
   localparam [1:0] SC_ACK = 2'd2;
@@ -146,28 +139,21 @@ module spk_tdi #(
   reg [STREAM_N*SFW-1:0] scause_reg;
   reg [STREAM_N*SFW-1:0] scause_next;
 
-  reg [2:0] cmd_state_reg;
-  reg [2:0] cmd_state_next;
-  reg [`SPK_OP_W-1:0] op_reg;
-  reg [FUNC_W-1:0] func_reg;
-  reg [FUNC_N-1:0] func_sel_reg;
-  reg [STREAM_W-1:0] sid_reg;
-  reg arg_reg;
-  reg func_ok_reg;
-  reg sid_ok_reg;
-  reg done_reg;
-  reg done_next;
-  reg [`SPK_ST_W-1:0] status_reg;
-  reg [`SPK_ST_W-1:0] status_next;
-  reg finish_release_reg;
-  reg finish_release_next;
-  reg [`SPK_ST_W-1:0] finish_status_reg;
-  reg [`SPK_ST_W-1:0] finish_status_next;
-  reg exec_wait;
-  reg kz_valid_reg;
-  reg kz_valid_next;
-  reg kz_all_reg;
-  reg kz_all_next;
+  wire [FUNC_W-1:0] func_reg;
+  wire [FUNC_N-1:0] func_sel_reg;
+  wire [STREAM_W-1:0] sid_reg;
+  wire arg_reg;
+  wire stop_op;
+  wire cmd_bind;
+  wire cmd_lock;
+  wire cmd_start;
+  wire cmd_release;
+  wire cmd_fail;
+  wire cmd_stream_on;
+  wire cmd_stream_off;
+  wire cmd_keyset;
+  wire cmd_hold;
+  wire cmd_snap;
 
   reg flr_valid_reg;
   reg [FUNC_W-1:0] flr_func_reg;
@@ -294,18 +280,6 @@ module spk_tdi #(
   // --------------------------------------------------------------------------
   // Command sequencer
   // --------------------------------------------------------------------------
-  // The command's own effect on one function or stream; events override it
-  reg cmd_bind;
-  reg cmd_lock;
-  reg cmd_start;
-  reg cmd_release;
-  reg cmd_fail;
-  reg cmd_stream_on;
-  reg cmd_stream_off;
-  reg cmd_keyset;
-  wire lock_op = op_reg == `SPK_OP_LOCK;
-  wire stop_op = op_reg == `SPK_OP_STOP || op_reg == `SPK_OP_UNLOCK;
-
   // Functions that cannot lock from their own state, selected by the one-hot
   // copy of the command function to keep the snapshot request short
   reg [FUNC_N-1:0] lock_blocked;
@@ -317,194 +291,59 @@ module spk_tdi #(
     end
   end
   wire lock_abort = |(lock_blocked & func_sel_reg) || cmd_flr_start || cmd_pf_reset || link_reset;
-  wire stop_abort = op_reg == `SPK_OP_STOP && cmd_if_state == `SPK_IF_ERROR;
 
-  always @(*) begin
-    cmd_state_next      = cmd_state_reg;
-    done_next           = 1'b0;
-    status_next         = status_reg;
-    finish_release_next = 1'b0;
-    finish_status_next  = finish_status_reg;
-    exec_wait           = 1'b0;
-    kz_valid_next  = 1'b0;
-    kz_all_next    = kz_all_reg;
-    cmd_bind       = 1'b0;
-    cmd_lock       = 1'b0;
-    cmd_start      = 1'b0;
-    cmd_release    = 1'b0;
-    cmd_fail       = 1'b0;
-    cmd_stream_on  = 1'b0;
-    cmd_stream_off = 1'b0;
-    cmd_keyset     = 1'b0;
-
-    case (cmd_state_reg)
-      C_IDLE: begin
-        if (cmd_valid) begin
-          cmd_state_next = C_EXEC;
-        end
-      end
-
-      C_EXEC: begin
-        cmd_state_next = C_IDLE;
-        done_next      = 1'b1;
-        status_next    = `SPK_ST_OK;
-        case (op_reg)
-          `SPK_OP_BIND: begin
-            if (!func_ok_reg || !sid_ok_reg) begin
-              status_next = `SPK_ST_BAD_ARG;
-            end else if (cmd_if_state != `SPK_IF_UNLOCKED || cmd_if_bound || cmd_if_fence ||
-                         cmd_if_flr || !cmd_if_quiet) begin
-              status_next = `SPK_ST_BAD_STATE;
-            end else if (!cmd_sid_usable) begin
-              status_next = `SPK_ST_BAD_STREAM;
-            end else begin
-              cmd_bind = 1'b1;
-            end
-          end
-          `SPK_OP_LOCK: begin
-            if (!func_ok_reg) begin
-              status_next = `SPK_ST_BAD_ARG;
-            end else if (cmd_if_state != `SPK_IF_UNLOCKED || !cmd_if_bound || cmd_if_fence ||
-                         cmd_if_flr || cmd_flr_start || cmd_pf_reset) begin
-              status_next = `SPK_ST_BAD_STATE;
-            end else if (!cmd_bound_usable) begin
-              status_next = `SPK_ST_BAD_STREAM;
-            end else begin
-              cmd_state_next = C_WAIT;
-              done_next      = 1'b0;
-              exec_wait      = 1'b1;
-            end
-          end
-          `SPK_OP_START: begin
-            if (!func_ok_reg) begin
-              status_next = `SPK_ST_BAD_ARG;
-            end else if (cmd_if_state != `SPK_IF_LOCKED) begin
-              status_next = `SPK_ST_BAD_STATE;
-            end else begin
-              cmd_start = 1'b1;
-            end
-          end
-          `SPK_OP_STOP, `SPK_OP_UNLOCK: begin
-            if (!func_ok_reg) begin
-              status_next = `SPK_ST_BAD_ARG;
-            end else if (!(cmd_if_state == `SPK_IF_LOCKED ||
-                           (op_reg == `SPK_OP_STOP && cmd_if_state == `SPK_IF_RUN) ||
-                           (op_reg == `SPK_OP_UNLOCK && cmd_if_state == `SPK_IF_ERROR))) begin
-              status_next = `SPK_ST_BAD_STATE;
-            end else begin
-              cmd_state_next = C_WAIT;
-              done_next      = 1'b0;
-              exec_wait      = 1'b1;
-            end
-          end
-          `SPK_OP_FAIL: begin
-            if (!func_ok_reg) begin
-              status_next = `SPK_ST_BAD_ARG;
-            end else if (cmd_if_state == `SPK_IF_UNLOCKED && !cmd_if_bound) begin
-              status_next = `SPK_ST_BAD_STATE;
-            end else begin
-              cmd_fail = 1'b1;
-            end
-          end
-          `SPK_OP_STREAM_ON: begin
-            if (!sid_ok_reg) begin
-              status_next = `SPK_ST_BAD_ARG;
-            end else if (active_reg[sid_reg]) begin
-              status_next = `SPK_ST_BAD_STATE;
-            end else if (!set0_valid) begin
-              status_next = `SPK_ST_KEY_INVALID;
-            end else begin
-              cmd_stream_on = 1'b1;
-            end
-          end
-          `SPK_OP_STREAM_OFF: begin
-            if (!sid_ok_reg) begin
-              status_next = `SPK_ST_BAD_ARG;
-            end else if (stream_in_use) begin
-              status_next = `SPK_ST_BAD_STATE;
-            end else begin
-              cmd_stream_off = 1'b1;
-              kz_all_next    = 1'b0;
-              cmd_state_next = C_ZERO;
-              done_next      = 1'b0;
-            end
-          end
-          `SPK_OP_KEYSET: begin
-            if (!sid_ok_reg) begin
-              status_next = `SPK_ST_BAD_ARG;
-            end else if (!cmd_sid_usable) begin
-              status_next = `SPK_ST_BAD_STREAM;
-            end else if (!tx_set_valid) begin
-              status_next = `SPK_ST_KEY_INVALID;
-            end else begin
-              cmd_keyset = 1'b1;
-            end
-          end
-          `SPK_OP_ZEROIZE: begin
-            kz_all_next    = 1'b1;
-            cmd_state_next = C_ZERO;
-            done_next      = 1'b0;
-          end
-          default: begin
-            status_next = `SPK_ST_BAD_ARG;
-          end
-        endcase
-      end
-
-      // LOCK, STOP and UNLOCK wait for quiescence with the blocks up
-      C_WAIT: begin
-        if (lock_op) begin
-          if (lock_abort) begin
-            cmd_state_next     = C_DONE;
-            finish_status_next = `SPK_ST_BAD_STATE;
-          end else if (cmd_if_settled) begin
-            cmd_state_next = C_SNAP;
-          end
-        end else if (stop_abort) begin
-          cmd_state_next     = C_DONE;
-          finish_status_next = `SPK_ST_BAD_STATE;
-        end else if (cmd_if_settled && cmd_if_scrubbed) begin
-          cmd_state_next      = C_DONE;
-          finish_release_next = 1'b1;
-          finish_status_next  = `SPK_ST_OK;
-        end
-      end
-
-      // The snapshot is taken in the cycle cfg accepts it
-      C_SNAP: begin
-        if (lock_abort) begin
-          cmd_state_next     = C_DONE;
-          finish_status_next = `SPK_ST_BAD_STATE;
-        end else if (snap_req_ready) begin
-          cmd_lock           = 1'b1;
-          cmd_state_next     = C_DONE;
-          finish_status_next = `SPK_ST_OK;
-        end
-      end
-
-      // Every wait ends here one cycle after its decision, so the blocks
-      // follow the command state alone and drop with the release.
-      C_DONE: begin
-        cmd_release    = finish_release_reg;
-        cmd_state_next = C_IDLE;
-        done_next      = 1'b1;
-        status_next    = finish_status_reg;
-      end
-
-      C_ZERO: begin
-        if (!kz_busy) begin
-          kz_valid_next  = 1'b1;
-          cmd_state_next = C_IDLE;
-          done_next      = 1'b1;
-          status_next    = `SPK_ST_OK;
-        end
-      end
-
-      default: begin
-        cmd_state_next = C_IDLE;
-      end
-    endcase
-  end
+  spk_tdi_cmd #(
+      .FUNC_N  (FUNC_N),
+      .FUNC_W  (FUNC_W),
+      .STREAM_N(STREAM_N),
+      .STREAM_W(STREAM_W)
+  ) u_cmd (
+      .clk             (clk),
+      .rst             (rst),
+      .cmd_valid       (cmd_valid),
+      .cmd_op          (cmd_op),
+      .cmd_func        (cmd_func),
+      .cmd_stream      (cmd_stream),
+      .cmd_arg         (cmd_arg),
+      .cmd_busy        (cmd_busy),
+      .cmd_done        (cmd_done),
+      .cmd_status      (cmd_status),
+      .func_reg        (func_reg),
+      .func_sel_reg    (func_sel_reg),
+      .sid_reg         (sid_reg),
+      .arg_reg         (arg_reg),
+      .stop_op         (stop_op),
+      .cmd_if_state    (cmd_if_state),
+      .cmd_if_bound    (cmd_if_bound),
+      .cmd_if_fence    (cmd_if_fence),
+      .cmd_if_flr      (cmd_if_flr),
+      .cmd_if_quiet    (cmd_if_quiet),
+      .cmd_if_settled  (cmd_if_settled),
+      .cmd_if_scrubbed (cmd_if_scrubbed),
+      .cmd_bound_usable(cmd_bound_usable),
+      .cmd_flr_start   (cmd_flr_start),
+      .cmd_pf_reset    (cmd_pf_reset),
+      .lock_abort      (lock_abort),
+      .cmd_sid_usable  (cmd_sid_usable),
+      .cmd_sid_active  (active_reg[sid_reg]),
+      .set0_valid      (set0_valid),
+      .tx_set_valid    (tx_set_valid),
+      .stream_in_use   (stream_in_use),
+      .cmd_bind        (cmd_bind),
+      .cmd_lock        (cmd_lock),
+      .cmd_start       (cmd_start),
+      .cmd_release     (cmd_release),
+      .cmd_fail        (cmd_fail),
+      .cmd_stream_on   (cmd_stream_on),
+      .cmd_stream_off  (cmd_stream_off),
+      .cmd_keyset      (cmd_keyset),
+      .cmd_hold        (cmd_hold),
+      .cmd_snap        (cmd_snap),
+      .snap_req_ready  (snap_req_ready),
+      .kz_valid        (kz_valid),
+      .kz_all          (kz_all),
+      .kz_busy         (kz_busy)
+  );
 
   // --------------------------------------------------------------------------
   // Per-function next state
@@ -647,7 +486,6 @@ module spk_tdi #(
   // --------------------------------------------------------------------------
   // A STOP fence lets queued TLPs drain, an ERROR or FLR fence discards them.
   // Units tell them apart by the state: LOCKED or RUN with the fence is STOP.
-  wire cmd_hold = exec_wait || cmd_state_reg == C_WAIT || cmd_state_reg == C_SNAP;
   integer g;
   always @(*) begin
     for (g = 0; g < FUNC_N; g = g + 1) begin
@@ -705,13 +543,6 @@ module spk_tdi #(
       failed_reg         <= {STREAM_N{1'b0}};
       tx_set_reg         <= {STREAM_N{1'b0}};
       scause_reg         <= {STREAM_N * SFW{1'b0}};
-      cmd_state_reg      <= C_IDLE;
-      done_reg           <= 1'b0;
-      status_reg         <= `SPK_ST_OK;
-      finish_release_reg <= 1'b0;
-      finish_status_reg  <= `SPK_ST_OK;
-      kz_valid_reg       <= 1'b0;
-      kz_all_reg         <= 1'b0;
       flr_valid_reg      <= 1'b0;
       flr_func_reg       <= {FUNC_W{1'b0}};
       error_evt_reg      <= 1'b0;
@@ -738,13 +569,6 @@ module spk_tdi #(
         failed_reg[sid_reg]          <= 1'b0;
         scause_reg[sid_reg*SFW+:SFW] <= `SPK_SFAIL_NONE;
       end
-      cmd_state_reg      <= cmd_state_next;
-      done_reg           <= done_next;
-      status_reg         <= status_next;
-      finish_release_reg <= finish_release_next;
-      finish_status_reg  <= finish_status_next;
-      kz_valid_reg       <= kz_valid_next;
-      kz_all_reg         <= kz_all_next;
       error_evt_reg      <= |to_error;
       sfail_evt_reg      <= |fail_now;
       scrub_evt_reg      <= scrub_evt_next;
@@ -758,19 +582,6 @@ module spk_tdi #(
         flr_valid_reg <= 1'b1;
         flr_func_reg  <= lowest_function(flr_ready);
       end
-    end
-  end
-
-  // Command fields are datapath registers taken with the command
-  always @(posedge clk) begin
-    if (cmd_state_reg == C_IDLE && cmd_valid) begin
-      op_reg       <= cmd_op;
-      func_reg     <= cmd_func[FUNC_W-1:0];
-      func_sel_reg <= {{(FUNC_N - 1) {1'b0}}, 1'b1} << cmd_func[FUNC_W-1:0];
-      sid_reg      <= cmd_stream[STREAM_W-1:0];
-      arg_reg      <= cmd_arg;
-      func_ok_reg  <= {24'd0, cmd_func} < FUNC_N;
-      sid_ok_reg   <= {24'd0, cmd_stream} < STREAM_N;
     end
   end
 
@@ -797,13 +608,8 @@ module spk_tdi #(
     end
   endgenerate
 
-  assign cmd_busy        = cmd_state_reg != C_IDLE;
-  assign cmd_done        = done_reg;
-  assign cmd_status      = status_reg;
-  assign kz_valid        = kz_valid_reg;
-  assign kz_all          = kz_all_reg;
   assign kz_stream       = sid_reg;
-  assign snap_req_valid  = cmd_state_reg == C_SNAP && !lock_abort;
+  assign snap_req_valid  = cmd_snap && !lock_abort;
   assign snap_req_func   = func_reg;
   assign flr_reset_valid = flr_valid_reg;
   assign flr_reset_func  = flr_func_reg;

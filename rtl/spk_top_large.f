@@ -55,6 +55,7 @@ rtl/spk_rx_stream_in.v
 rtl/spk_rx_stream_lookup.v
 rtl/spk_rx_stream_out.v
 rtl/spk_tdi.v
+rtl/spk_tdi_cmd.v
 rtl/spk_top.v
 rtl/spk_tx_arbiter.v
 rtl/spk_tx_fifo.v

@@ -558,8 +558,10 @@ module tb_cfg_tdi;
   int kz_seen = 0;
   int kz_all_seen = 0;
   int kz_last_stream = -1;
+  // The outputs hold random values until the first reset edge, so a request
+  // is only taken out of reset
   always @(posedge clk) begin
-    if (kz_valid) begin
+    if (kz_valid && !rst) begin
       kz_seen++;
       if (kz_all) begin
         kz_all_seen++;
