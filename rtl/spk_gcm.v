@@ -56,18 +56,18 @@ module spk_gcm #(
     output wire                        ks_gap_grant
 );
 
+  // The bound checker reads the beat width
+  /* verilator lint_off UNUSEDPARAM */
   localparam BYTES = DATA_W / 8;
-  localparam POS_W = $clog2(BYTES);
+  /* verilator lint_on UNUSEDPARAM */
   localparam SLOT_N = 16;
   localparam SLOT_W = 4;
   localparam CNT_W = 6;
-  localparam OFF_W = 14;
   localparam BLK_W = 16;
   localparam NB_W = 9;
   localparam KS_RING_N = 16;
   localparam HASH_RING_N = 16;
   localparam HASH_LIMIT = 6;
-  localparam DELAY_N = 11;
   localparam HASH_LEAD = (HASH_INPUT != 0) ? 2 : 0;
   localparam SCHED_N = 14 - HASH_LEAD;
 
@@ -112,49 +112,30 @@ module spk_gcm #(
   // --------------------------------------------------------------------------
   // Key store reads
   // --------------------------------------------------------------------------
-  // Stage k reads its round key k cycles after the start and loads it one
-  // cycle later into the key slot of the TLP parity.
-  reg     [      14:1] read_valid_reg;
-  reg     [ KEY_W-1:0] read_key_reg                                                         [1:14];
-  reg     [      14:1] read_parity_reg;
-  reg     [      14:0] key_load_reg;
-  reg     [      14:0] key_parity_reg;
-  reg                  power_load_reg;
-  reg     [SLOT_W-1:0] power_slot_reg;
-  wire    [      14:0] read_valid = {read_valid_reg, msg_fire};
-  wire    [      14:0] read_parity = {read_parity_reg, accept_count_reg[0]};
+  wire [      14:0] key_load;
+  wire [      14:0] key_parity;
+  wire              power_load;
+  wire [SLOT_W-1:0] power_slot;
 
-  integer              stage;
-  always @(posedge clk) begin
-    if (rst) begin
-      read_valid_reg <= 14'd0;
-      key_load_reg   <= 15'd0;
-      power_load_reg <= 1'b0;
-    end else begin
-      read_valid_reg <= read_valid[13:0];
-      key_load_reg   <= read_valid;
-      power_load_reg <= msg_fire;
-    end
-    read_parity_reg <= read_parity[13:0];
-    key_parity_reg  <= read_parity;
-    power_slot_reg  <= accept_slot;
-    read_key_reg[1] <= s_msg_key;
-    for (stage = 2; stage < 15; stage = stage + 1) begin
-      read_key_reg[stage] <= read_key_reg[stage-1];
-    end
-  end
-
-  assign ks_rk_rd_en = read_valid;
-  assign ks_rk_rd_key[KEY_W-1:0] = s_msg_key;
-  genvar key_stage;
-  generate
-    for (key_stage = 1; key_stage < 15; key_stage = key_stage + 1) begin : g_key_read
-      assign ks_rk_rd_key[KEY_W*key_stage+:KEY_W] = read_key_reg[key_stage];
-    end
-  endgenerate
-
-  assign ks_h_rd_en  = msg_fire;
-  assign ks_h_rd_key = s_msg_key;
+  spk_gcm_key_read #(
+      .KEY_W (KEY_W),
+      .SLOT_W(SLOT_W)
+  ) u_key_read (
+      .clk          (clk),
+      .rst          (rst),
+      .s_valid      (msg_fire),
+      .s_key        (s_msg_key),
+      .s_parity     (accept_count_reg[0]),
+      .s_slot       (accept_slot),
+      .ks_rk_rd_en  (ks_rk_rd_en),
+      .ks_rk_rd_key (ks_rk_rd_key),
+      .ks_h_rd_en   (ks_h_rd_en),
+      .ks_h_rd_key  (ks_h_rd_key),
+      .m_key_load   (key_load),
+      .m_key_parity (key_parity),
+      .m_power_load (power_load),
+      .m_power_slot (power_slot)
+  );
 
   // --------------------------------------------------------------------------
   // Write-wave gap
@@ -256,8 +237,8 @@ module spk_gcm #(
       .s_issue_slot  (issue_slot),
       .s_issue_ring  (issue_ring),
       .s_issue_block (issue_block),
-      .key_load      (key_load_reg),
-      .key_parity    (key_parity_reg),
+      .key_load      (key_load),
+      .key_parity    (key_parity),
       .key_data      (ks_rk_rd_data),
       .m_out_valid   (ks_out_valid),
       .m_out_j0      (ks_out_j0),
@@ -476,178 +457,47 @@ module spk_gcm #(
   );
 
   // --------------------------------------------------------------------------
-  // Beat pipeline, first stage
+  // Beat pipeline and aligner
   // --------------------------------------------------------------------------
-  reg              p1_valid_reg;
-  reg [DATA_W-1:0] p1_data_reg;
-  reg [ BYTES-1:0] p1_aad_mask_reg;
-  reg [ BYTES-1:0] p1_text_mask_reg;
-  reg              p1_sop_reg;
-  reg [ POS_W-1:0] p1_sop_byte_reg;
-  reg              p1_old_reg;
-  reg              p1_old_decrypt_reg;
-  reg              p1_new_decrypt_reg;
-  reg [      12:0] p1_old_seen_reg;
-  reg [       5:0] p1_old_aad_reg;
-  reg [       5:0] p1_new_aad_reg;
-  reg [       5:0] p1_old_aad16_reg;
-  reg [       5:0] p1_new_aad16_reg;
-  reg [       3:0] p1_old_ks_reg;
-  reg [       3:0] p1_new_ks_reg;
-  reg [       3:0] p1_old_hash_reg;
-  reg [       3:0] p1_new_hash_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      p1_valid_reg <= 1'b0;
-    end else begin
-      p1_valid_reg <= beat_fire;
-    end
-    p1_data_reg        <= s_beat_data;
-    p1_aad_mask_reg    <= s_beat_aad_mask;
-    p1_text_mask_reg   <= s_beat_text_mask;
-    p1_sop_reg         <= s_beat_sop;
-    p1_sop_byte_reg    <= s_beat_sop_byte;
-    p1_old_reg         <= old_valid;
-    p1_old_decrypt_reg <= slot_decrypt_reg[old_slot];
-    p1_new_decrypt_reg <= slot_decrypt_reg[new_slot];
-    p1_old_seen_reg    <= old_seen;
-    p1_old_aad_reg     <= old_aad;
-    p1_new_aad_reg     <= new_aad;
-    p1_old_aad16_reg   <= {old_nba_low, 4'd0};
-    p1_new_aad16_reg   <= {new_nba_low, 4'd0};
-    p1_old_ks_reg      <= old_ks_low;
-    p1_new_ks_reg      <= new_ks_low;
-    p1_old_hash_reg    <= old_hash_low;
-    p1_new_hash_reg    <= new_hash_low;
-  end
-
-  // --------------------------------------------------------------------------
-  // Beat pipeline, rotations
-  // --------------------------------------------------------------------------
-  // Text byte at beat position p has TLP text offset p + text_at_zero. The
-  // keystream window starts at the first ring block the older TLP needs.
-  wire [OFF_W-1:0] old_text_at_zero = {1'b0, p1_old_seen_reg} - {8'd0, p1_old_aad_reg};
-  wire [      6:0] new_text_at_zero = 7'd0 - {{(7 - POS_W) {1'b0}}, p1_sop_byte_reg} -
-      {1'b0, p1_new_aad_reg};
-  wire old_text_started = !old_text_at_zero[OFF_W-1] && (old_text_at_zero != 0);
-  wire [      3:0] window_start = !p1_old_reg ? p1_new_ks_reg :
-      old_text_started ? p1_old_ks_reg + old_text_at_zero[7:4] : p1_old_ks_reg;
-  wire [6:0] shift_old = old_text_started ? {3'd0, old_text_at_zero[3:0]} : old_text_at_zero[6:0];
-  wire [2:0] new_gap = p1_new_ks_reg[2:0] - window_start[2:0];
-  wire [6:0] shift_new = new_text_at_zero + {new_gap, 4'd0};
-
-  wire [7:0] old_hash_start = {p1_old_hash_reg, 4'd0} + p1_old_seen_reg[7:0];
-  wire [7:0] new_hash_start = {p1_new_hash_reg, 4'd0} - {{(8 - POS_W) {1'b0}}, p1_sop_byte_reg};
-  // An absent part gets rotation zero, so its slot fields never matter.
-  wire [7:0] rot_aad_old = p1_old_reg ? old_hash_start : 8'd0;
-  wire [7:0] rot_text_old = p1_old_reg ?
-      old_hash_start + {2'd0, p1_old_aad16_reg} - {2'd0, p1_old_aad_reg} : 8'd0;
-  wire [7:0] rot_aad_new = p1_sop_reg ? new_hash_start : 8'd0;
-  wire [7:0] rot_text_new = p1_sop_reg ?
-      new_hash_start + {2'd0, p1_new_aad16_reg} - {2'd0, p1_new_aad_reg} : 8'd0;
-
-  localparam BUNDLE_W = 1 + DATA_W + 2 * BYTES + 1 + POS_W + 2 + 4 + 7 + 7 + 4 * 8;
-
-  wire [BUNDLE_W-1:0] p2_bundle = {
-    p1_valid_reg,
-    p1_data_reg,
-    p1_aad_mask_reg,
-    p1_text_mask_reg,
-    p1_sop_reg,
-    p1_sop_byte_reg,
-    p1_old_decrypt_reg,
-    p1_new_decrypt_reg,
-    window_start,
-    shift_old,
-    shift_new,
-    rot_aad_old,
-    rot_text_old,
-    rot_aad_new,
-    rot_text_new
-  };
-
-  reg [BUNDLE_W-1:0] delay_reg[0:DELAY_N];
-
-  always @(posedge clk) begin
-    delay_reg[0] <= p2_bundle;
-    for (stage = 1; stage <= DELAY_N; stage = stage + 1) begin
-      delay_reg[stage] <= delay_reg[stage-1];
-    end
-    if (rst) begin
-      for (stage = 0; stage <= DELAY_N; stage = stage + 1) begin
-        delay_reg[stage][BUNDLE_W-1] <= 1'b0;
-      end
-    end
-  end
-
-  wire [BUNDLE_W-1:0] ksx = delay_reg[DELAY_N];
-  wire [BUNDLE_W-1:0] hsx = delay_reg[DELAY_N-HASH_LEAD];
-
-  // --------------------------------------------------------------------------
-  // Aligner, text XOR and GHASH ring
-  // --------------------------------------------------------------------------
-  localparam B_ROT = 0;
-  localparam B_SHIFT_NEW = B_ROT + 32;
-  localparam B_SHIFT_OLD = B_SHIFT_NEW + 7;
-  localparam B_START = B_SHIFT_OLD + 7;
-  localparam B_NEW_DEC = B_START + 4;
-  localparam B_OLD_DEC = B_NEW_DEC + 1;
-  localparam B_SOP_BYTE = B_OLD_DEC + 1;
-  localparam B_SOP = B_SOP_BYTE + POS_W;
-  localparam B_TEXT = B_SOP + 1;
-  localparam B_AAD = B_TEXT + BYTES;
-  localparam B_DATA = B_AAD + BYTES;
-  localparam B_VALID = B_DATA + DATA_W;
-
-
-
   wire [LANES*128-1:0] hash_block;
 
-  spk_gcm_align #(
+  spk_gcm_beat #(
       .DATA_W     (DATA_W),
       .LANES      (LANES),
       .KS_RING_N  (KS_RING_N),
       .HASH_RING_N(HASH_RING_N),
       .HASH_INPUT (HASH_INPUT)
-  ) u_align (
-      .clk                (clk),
-      .rst                (rst),
-      .s_valid            (ksx[B_VALID]),
-      .s_data             (ksx[B_DATA+:DATA_W]),
-      .s_aad_mask         (ksx[B_AAD+:BYTES]),
-      .s_text_mask        (ksx[B_TEXT+:BYTES]),
-      .s_sop              (ksx[B_SOP]),
-      .s_sop_byte         (ksx[B_SOP_BYTE+:POS_W]),
-      .s_old_decrypt      (ksx[B_OLD_DEC]),
-      .s_new_decrypt      (ksx[B_NEW_DEC]),
-      .s_ks_start         (ksx[B_START+:4]),
-      .s_ks_shift_old     (ksx[B_SHIFT_OLD+:7]),
-      .s_ks_shift_new     (ksx[B_SHIFT_NEW+:7]),
-      .s_rot_aad_old      (ksx[B_ROT+24+:8]),
-      .s_rot_text_old     (ksx[B_ROT+16+:8]),
-      .s_rot_aad_new      (ksx[B_ROT+8+:8]),
-      .s_rot_text_new     (ksx[B_ROT+:8]),
-      .s_hash_valid       (hsx[B_VALID]),
-      .s_hash_data        (hsx[B_DATA+:DATA_W]),
-      .s_hash_aad_mask    (hsx[B_AAD+:BYTES]),
-      .s_hash_text_mask   (hsx[B_TEXT+:BYTES]),
-      .s_hash_sop         (hsx[B_SOP]),
-      .s_hash_sop_byte    (hsx[B_SOP_BYTE+:POS_W]),
-      .s_hash_rot_aad_old (hsx[B_ROT+24+:8]),
-      .s_hash_rot_text_old(hsx[B_ROT+16+:8]),
-      .s_hash_rot_aad_new (hsx[B_ROT+8+:8]),
-      .s_hash_rot_text_new(hsx[B_ROT+:8]),
-      .ks_ring            (ks_ring),
-      .s_hash_ptr         (f1_ptr),
-      .s_hash_take        (f1_lane_valid),
-      .m_hash_block       (hash_block),
-      .m_beat_valid       (m_beat_valid),
-      .m_beat_data        (m_beat_data),
-      .m_beat_aad_mask    (m_beat_aad_mask),
-      .m_beat_text_mask   (m_beat_text_mask),
-      .m_beat_sop         (m_beat_sop),
-      .m_beat_sop_byte    (m_beat_sop_byte)
+  ) u_beat (
+      .clk             (clk),
+      .rst             (rst),
+      .s_fire          (beat_fire),
+      .s_beat_data     (s_beat_data),
+      .s_beat_aad_mask (s_beat_aad_mask),
+      .s_beat_text_mask(s_beat_text_mask),
+      .s_beat_sop      (s_beat_sop),
+      .s_beat_sop_byte (s_beat_sop_byte),
+      .s_old_valid     (old_valid),
+      .s_old_decrypt   (slot_decrypt_reg[old_slot]),
+      .s_new_decrypt   (slot_decrypt_reg[new_slot]),
+      .s_old_seen      (old_seen),
+      .s_old_aad       (old_aad),
+      .s_new_aad       (new_aad),
+      .s_old_nba_low   (old_nba_low),
+      .s_new_nba_low   (new_nba_low),
+      .s_old_ks_low    (old_ks_low),
+      .s_new_ks_low    (new_ks_low),
+      .s_old_hash_low  (old_hash_low),
+      .s_new_hash_low  (new_hash_low),
+      .ks_ring         (ks_ring),
+      .s_hash_ptr      (f1_ptr),
+      .s_hash_take     (f1_lane_valid),
+      .m_hash_block    (hash_block),
+      .m_beat_valid    (m_beat_valid),
+      .m_beat_data     (m_beat_data),
+      .m_beat_aad_mask (m_beat_aad_mask),
+      .m_beat_text_mask(m_beat_text_mask),
+      .m_beat_sop      (m_beat_sop),
+      .m_beat_sop_byte (m_beat_sop_byte)
   );
 
   // --------------------------------------------------------------------------
@@ -701,8 +551,8 @@ module spk_gcm #(
           .DEPTH(SLOT_N / 2)
       ) u_power_ram (
           .clk    (clk),
-          .wr_en  (power_load_reg && power_slot_reg[0] == ctx_index),
-          .wr_addr(power_slot_reg[SLOT_W-1:1]),
+          .wr_en  (power_load && power_slot[0] == ctx_index),
+          .wr_addr(power_slot[SLOT_W-1:1]),
           .wr_data(ks_h_rd_data),
           .rd_en  (early_field[CTX_W-1] && early_field[CTX_W-2]),
           .rd_addr(early_field[SLOT_W-1:1]),
@@ -751,42 +601,27 @@ module spk_gcm #(
   // --------------------------------------------------------------------------
   // Tag queue, message order
   // --------------------------------------------------------------------------
-  // When both contexts finish together the older TLP goes first. H of the
-  // key travels with each tag.
-  reg [1:0] order_reg;
-  reg [255:0] tag_queue_reg[0:3];
-  reg [2:0] tag_head_reg;
-  reg [2:0] tag_tail_reg;
+  wire [1:0] tag_push_count;
 
-  wire older_ctx = order_reg[1];
-  wire push_first = tag_valid[older_ctx];
-  wire push_second = tag_valid[!older_ctx];
-  wire [1:0] push_count = {1'b0, push_first} + {1'b0, push_second};
-  wire [255:0] tag_older = {tag_key_pair[128*older_ctx+:128], tag_pair[128*older_ctx+:128]};
-  wire [255:0] tag_newer = {tag_key_pair[128*(!older_ctx)+:128], tag_pair[128*(!older_ctx)+:128]};
-  wire tag_present = (tag_head_reg != tag_tail_reg);
+  spk_gcm_tag_queue u_tag_queue (
+      .clk         (clk),
+      .rst         (rst),
+      .s_order     (f1_order),
+      .s_tag_valid (tag_valid),
+      .s_tag       (tag_pair),
+      .s_tag_h     (tag_key_pair),
+      .m_push_count(tag_push_count),
+      .m_tag_valid (m_tag_valid),
+      .m_tag       (m_tag),
+      .m_tag_h     (m_tag_h)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
-      order_reg        <= 2'd0;
-      tag_head_reg     <= 3'd0;
-      tag_tail_reg     <= 3'd0;
       finish_count_reg <= {CNT_W{1'b0}};
     end else begin
-      order_reg        <= {order_reg[0], f1_order};
-      tag_tail_reg     <= tag_tail_reg + {1'b0, push_count};
-      finish_count_reg <= finish_count_reg + {{(CNT_W - 2) {1'b0}}, push_count};
-      if (tag_present) tag_head_reg <= tag_head_reg + 1'b1;
+      finish_count_reg <= finish_count_reg + {{(CNT_W - 2) {1'b0}}, tag_push_count};
     end
-    if (push_first) tag_queue_reg[tag_tail_reg[1:0]] <= tag_older;
-    if (push_second && push_first) tag_queue_reg[tag_tail_reg[1:0]+2'd1] <= tag_newer;
-    if (push_second && !push_first) tag_queue_reg[tag_tail_reg[1:0]] <= tag_newer;
   end
-
-  wire [255:0] tag_head = tag_queue_reg[tag_head_reg[1:0]];
-
-  assign m_tag_valid = tag_present;
-  assign m_tag       = tag_head[127:0];
-  assign m_tag_h     = tag_head[255:128];
 
 endmodule

@@ -17,11 +17,14 @@ rtl/spk_dma_wr.v
 rtl/spk_doe.v
 rtl/spk_gcm.v
 rtl/spk_gcm_align.v
+rtl/spk_gcm_beat.v
 rtl/spk_gcm_ghash.v
 rtl/spk_gcm_input.v
 rtl/spk_gcm_issue.v
+rtl/spk_gcm_key_read.v
 rtl/spk_gcm_keystream.v
 rtl/spk_gcm_sched.v
+rtl/spk_gcm_tag_queue.v
 rtl/spk_gf128_mul.v
 rtl/spk_gf128_mul_part.v
 rtl/spk_gf128_reduce.v
