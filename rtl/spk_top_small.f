@@ -18,11 +18,14 @@ rtl/spk_dma_wr.v
 rtl/spk_doe.v
 rtl/spk_gcm.v
 rtl/spk_gcm_align.v
+rtl/spk_gcm_beat.v
 rtl/spk_gcm_ghash.v
 rtl/spk_gcm_input.v
 rtl/spk_gcm_issue.v
+rtl/spk_gcm_key_read.v
 rtl/spk_gcm_keystream.v
 rtl/spk_gcm_sched.v
+rtl/spk_gcm_tag_queue.v
 rtl/spk_gf128_mul.v
 rtl/spk_gf128_mul_part.v
 rtl/spk_gf128_reduce.v
@@ -36,6 +39,7 @@ rtl/spk_mmio_write.v
 rtl/spk_msix_err.v
 rtl/spk_msix_err_aer.v
 rtl/spk_msix_err_post.v
+rtl/spk_msix_err_rr.v
 rtl/spk_msix_err_table.v
 rtl/spk_ram_1r1w.v
 rtl/spk_ram_sp.v
@@ -55,6 +59,7 @@ rtl/spk_rx_stream_in.v
 rtl/spk_rx_stream_lookup.v
 rtl/spk_rx_stream_out.v
 rtl/spk_tdi.v
+rtl/spk_tdi_cmd.v
 rtl/spk_top.v
 rtl/spk_tx_arbiter.v
 rtl/spk_tx_fifo.v
