@@ -468,11 +468,32 @@ Discard TLPs advance the counter too.
 The key of a TLP is selected by direction, stream, sub-stream and key set.
 Each direction holds STREAM_N x 3 x 2 keys. Each key has a valid bit, which is
 cleared when a load or zeroization of that key starts and set when its last
-row has been written. A key is never overwritten while a TLP that was already
-admitted with it still reads it. The valid bit is sampled when a TLP enters
-the GCM datapath, and the rows are rewritten in a wave behind every TLP that
-entered earlier, so every such TLP finishes with the old key. A TLP that
-enters after the valid bit is cleared sees the key as invalid (section 8.4).
+row has been written. The rows of a key are rewritten in a wave that follows
+every TLP whose rows were already being read, so such a TLP finishes with the
+old key.
+
+A transmit TLP takes its key set and its counter together, in the cycle in
+which the transmit stream engine first offers it to the GCM. That cycle reads
+the stream's current transmit key set, the valid bit of the key and the
+counter of its stream, sub-stream and key set. A TLP that has not been offered
+when a KEYSET command takes effect therefore leaves under the new set. The
+TLPs of one stream and sub-stream leave ``m_tx`` with exactly one switch
+point per KEYSET. The old set's counters run consecutively up to it and the
+new set's counters run consecutively after it.
+
+A load or zeroization of a transmit key does not rewrite its rows while a TLP
+offered with that key still waits for the GCM to take it. That TLP leaves
+normally, encrypted under the old key with its assigned counter. The valid
+bit still clears when the load or zeroization starts, so a TLP offered later
+finds the key invalid (section 9.4). The wait ends when the GCM takes the
+waiting TLP, and it adds to the load time of section 5.3.
+
+A received TLP finds its key valid only if the key was valid both when the
+GCM took its descriptor, which is when its rows start to be read, and when its
+first beat entered the GCM. A TLP that races a load of its key therefore
+either finds the key invalid and fails its stream with cause 5 (section 8.4),
+or finds it valid and is decrypted with the new rows only. A mix of old and
+new rows never fails its tag.
 
 3.5 Worked example
 ------------------
@@ -1523,8 +1544,8 @@ before any other source of the same queue is taken a second time.
 --------------------------
 
 Every TLP of a bound function leaves on its stream with the sub-stream of its
-type, the stream's current transmit key set and the next counter, and the tag
-is appended. A TLP of an unbound function leaves clear. The binding recorded
+type and the key set and counter that it took when it was first offered to
+the GCM (section 3.4), and the tag is appended. A TLP of an unbound function leaves clear. The binding recorded
 with each queued TLP is compared with the function's binding before counter
 assignment, and a TLP that no longer matches is discarded. A key-set switch
 takes effect at the next TLP of the stream with no lost cycle.
@@ -1533,8 +1554,8 @@ A request of a fenced function (ERROR or function-level reset) is discarded
 before counter assignment. One whose counter is already assigned, and whose
 first beat is offered at ``m_tx`` after the fence is up, leaves with the
 discard bit set and its tag XOR H. A TLP of a failed stream is
-dropped, and a TLP whose key is found invalid as it enters the GCM datapath
-is not sent and fails its stream with cause 5. Every MRd that is discarded,
+dropped, and a TLP whose key is invalid in the cycle in which it would first
+be offered to the GCM is not sent and fails its stream with cause 5. Every MRd that is discarded,
 dropped or sent as a discard TLP retires its tag at once. The transmitter
 never sends a counter value twice for one key, and refuses to send rather
 than reuse one.
