@@ -24,6 +24,10 @@ module spk_key_bank #(
     input  wire [STREAM_N-1:0] zero_req,
     output wire                zero_busy,
 
+    // key of a message admitted but not yet reading its rows
+    input wire             hold_valid,
+    input wire [KEY_W-1:0] hold_key,
+
     // datapath reads
     input  wire [          14:0] rk_rd_en,
     input  wire [  15*KEY_W-1:0] rk_rd_key,
@@ -60,6 +64,9 @@ module spk_key_bank #(
   // Wave start
   // --------------------------------------------------------------------------
   // A grant starts one wave. A pending load goes ahead of zeroization.
+  // The request is withdrawn while a message that was admitted with the wave's
+  // key still waits for the GCM, because that message has not read its rows
+  // yet and must finish with the old key.
   reg                 sweep_active_reg;
   reg  [STREAM_W-1:0] sweep_stream_reg;
   reg  [  SLOT_W-1:0] sweep_slot_reg;
@@ -67,9 +74,10 @@ module spk_key_bank #(
   wire                wave_start = gap_grant && gap_req;
   wire                wave_load = load_req;
   wire [   KEY_W-1:0] wave_key = wave_load ? load_key : {sweep_stream_reg, sweep_slot_reg};
+  wire                wave_held = hold_valid && (hold_key == wave_key);
   wire                zero_start = wave_start && !wave_load;
 
-  assign gap_req    = load_req || sweep_active_reg;
+  assign gap_req    = (load_req || sweep_active_reg) && !wave_held;
   assign load_grant = wave_start && wave_load;
 
   // --------------------------------------------------------------------------

@@ -380,6 +380,8 @@ module spk_top #(
   wire [                     8*128-1:0] tx_ks_h_rd_data;
   wire                                  tx_ks_gap_req;
   wire [                (1<<KEY_W)-1:0] tx_key_valid;
+  wire                                  tx_key_hold_valid;
+  wire [                     KEY_W-1:0] tx_key_hold_key;
   wire                                  tx_ctr_set_valid;
   wire [                     KEY_W-1:0] tx_ctr_set_key;
   wire [                     CTR_W-1:0] tx_ctr_set_value;
@@ -1181,6 +1183,8 @@ module spk_top #(
       .stream_failed         (stream_failed),
       .stream_tx_set         (stream_tx_set),
       .tx_key_valid          (tx_key_valid),
+      .tx_key_hold_valid     (tx_key_hold_valid),
+      .tx_key_hold_key       (tx_key_hold_key),
       .tx_ctr_set_valid      (tx_ctr_set_valid),
       .tx_ctr_set_key        (tx_ctr_set_key),
       .tx_ctr_set_value      (tx_ctr_set_value),
@@ -1364,6 +1368,8 @@ module spk_top #(
       .tx_ks_gap_req   (tx_ks_gap_req),
       .tx_ks_gap_grant (tx_ks_gap_grant),
       .tx_key_valid    (tx_key_valid),
+      .tx_key_hold_valid(tx_key_hold_valid),
+      .tx_key_hold_key (tx_key_hold_key),
       .tx_ctr_set_valid(tx_ctr_set_valid),
       .tx_ctr_set_key  (tx_ctr_set_key),
       .tx_ctr_set_value(tx_ctr_set_value)

@@ -48,6 +48,9 @@ module spk_tx_stage #(
     output wire                       gcm_msg_decrypt,
     output wire                       gcm_msg_late_discard,
     output wire                       gcm_msg_discard,
+    // offered message that still waits, for the key store
+    output wire                       key_hold_valid,
+    output wire [          KEY_W-1:0] key_hold_key,
     // descriptor to the packer
     output wire                       desc_valid,
     input  wire                       desc_ready,
@@ -75,6 +78,8 @@ module spk_tx_stage #(
 );
 
   localparam KEY_N = 1 << KEY_W;
+  localparam PAIR_W = KEY_W - 1;
+  localparam PAIR_N = 1 << PAIR_W;
   localparam LOG_NDW = $clog2(DATA_W / 32);
   localparam [7:0] NDW_LESS = 8'(DATA_W / 32 - 1);
   localparam CLASS_NP = 2'd1;
@@ -97,14 +102,12 @@ module spk_tx_stage #(
   reg                 b_tag_report_reg;
   reg                 b_bound_reg;
   reg  [STREAM_W-1:0] b_stream_reg;
-  reg                 b_key_set_reg;
   wire                b_done;
 
   assign take_ready = !b_valid_reg || b_done;
 
-  wire             take_fire = take_valid && take_ready;
-  wire             take_key_set = stream_tx_set[take_stream];
-  wire [KEY_W-1:0] take_key = {take_stream, take_class, take_key_set};
+  wire              take_fire = take_valid && take_ready;
+  wire [PAIR_W-1:0] take_pair = {take_stream, take_class};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -124,7 +127,6 @@ module spk_tx_stage #(
       b_tag_report_reg <= take_tag_report;
       b_bound_reg      <= take_bound;
       b_stream_reg     <= take_stream;
-      b_key_set_reg    <= take_key_set;
     end
   end
 
@@ -140,16 +142,24 @@ module spk_tx_stage #(
   wire is_request = (b_class_reg != CLASS_CPL);
   wire is_mrd = (b_class_reg == CLASS_NP) && b_tag_report_reg;
 
-  wire key_set = b_key_set_reg;
-  wire [KEY_W-1:0] key = {b_stream_reg, b_class_reg, key_set};
-  wire key_ok = tx_key_valid[key];
   wire stream_ok = stream_active[b_stream_reg] && !stream_failed[b_stream_reg];
+
+  // --------------------------------------------------------------------------
+  // Key set
+  // --------------------------------------------------------------------------
+  // The key set is read in the cycle of the first offer to the GCM, together
+  // with the counter, and held with the offer. Both sets are evaluated in
+  // parallel so that the live set select comes last.
+  reg               offer_reg;
+  reg               offer_set_reg;
+  wire [PAIR_W-1:0] pair = {b_stream_reg, b_class_reg};
+  wire              key_set = offer_reg ? offer_set_reg : stream_tx_set[b_stream_reg];
+  wire [ KEY_W-1:0] key = {pair, key_set};
 
   // --------------------------------------------------------------------------
   // Counter table
   // --------------------------------------------------------------------------
-  // The table is read when the arbiter hands over a TLP, one cycle before its
-  // counter is assigned, so the key set is taken at that point too. Writes
+  // One bank per key set, both read when the arbiter hands over a TLP. Writes
   // from then on are forwarded past the read data. The increment of the last
   // counter assigned and a counter start from a key load share the write
   // port. A start waits while an increment writes, and no counter is assigned
@@ -172,69 +182,86 @@ module spk_tx_stage #(
   wire             table_wr_en = c_valid_reg || start_valid;
   wire [KEY_W-1:0] table_wr_key = c_valid_reg ? c_key_reg : start_key;
   wire [CTR_W-1:0] table_wr_data = c_valid_reg ? c_ctr_inc : start_value;
-  wire [CTR_W-1:0] table_rd_data;
 
-  spk_ram_1r1w #(
-      .WIDTH(CTR_W),
-      .DEPTH(KEY_N)
-  ) u_ctr_table (
-      .clk    (clk),
-      .wr_en  (table_wr_en),
-      .wr_addr(table_wr_key),
-      .wr_data(table_wr_data),
-      .rd_en  (take_fire),
-      .rd_addr(take_key),
-      .rd_data(table_rd_data)
-  );
+  wire [        1:0] bank_ok;
+  wire [        1:0] bank_exhausted;
+  wire [2*CTR_W-1:0] bank_ctr;
 
-  // Write made with the read, or the last one to the key of the stage TLP.
-  // The write with the read is kept whatever its key, so that its key is
-  // compared after the handover and not on the arbiter's path.
-  reg             forward_valid_reg;
-  reg [KEY_W-1:0] forward_key_reg;
-  reg [CTR_W-1:0] forward_ctr_reg;
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      localparam [0:0] BANK_SET = bank;
+      wire [KEY_W-1:0] set_key = {pair, BANK_SET};
+      wire [CTR_W-1:0] rd_data;
 
-  wire forward_take = table_wr_en && (table_wr_key == key);
+      spk_ram_1r1w #(
+          .WIDTH(CTR_W),
+          .DEPTH(PAIR_N)
+      ) u_ctr_table (
+          .clk    (clk),
+          .wr_en  (table_wr_en && (table_wr_key[0] == BANK_SET)),
+          .wr_addr(table_wr_key[KEY_W-1:1]),
+          .wr_data(table_wr_data),
+          .rd_en  (take_fire),
+          .rd_addr(take_pair),
+          .rd_data(rd_data)
+      );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      forward_valid_reg <= 1'b0;
-    end else if (take_fire) begin
-      forward_valid_reg <= table_wr_en;
-    end else if (forward_take) begin
-      forward_valid_reg <= 1'b1;
+      // Write made with the read, or the last one to this set's key of the
+      // stage TLP. The write with the read is kept whatever its key, so that
+      // its key is compared after the handover and not on the arbiter's path.
+      reg              forward_valid_reg;
+      reg  [KEY_W-1:0] forward_key_reg;
+      reg  [CTR_W-1:0] forward_ctr_reg;
+      wire             forward_take = table_wr_en && (table_wr_key == set_key);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          forward_valid_reg <= 1'b0;
+        end else if (take_fire) begin
+          forward_valid_reg <= table_wr_en;
+        end else if (forward_take) begin
+          forward_valid_reg <= 1'b1;
+        end
+        if (take_fire || forward_take) begin
+          forward_key_reg <= table_wr_key;
+          forward_ctr_reg <= table_wr_data;
+        end
+      end
+
+      // A waiting start is also forwarded, ahead of every other value.
+      reg [CTR_W-1:0] ctr_now;
+      reg             exhausted_now;
+
+      always @* begin
+        ctr_now = (forward_valid_reg && (forward_key_reg == set_key)) ? forward_ctr_reg : rd_data;
+        exhausted_now = exhausted_reg[set_key];
+        if (c_valid_reg && (c_key_reg == set_key)) begin
+          ctr_now       = c_ctr_inc;
+          exhausted_now = c_last;
+        end
+        if (start_valid && (start_key == set_key)) begin
+          ctr_now       = start_value;
+          exhausted_now = 1'b0;
+        end
+      end
+
+      assign bank_ctr[CTR_W*bank+:CTR_W] = ctr_now;
+      assign bank_exhausted[bank]        = exhausted_now;
+      assign bank_ok[bank]               = tx_key_valid[set_key];
     end
-    if (take_fire || forward_take) begin
-      forward_key_reg <= table_wr_key;
-      forward_ctr_reg <= table_wr_data;
-    end
-  end
+  endgenerate
 
-  // A waiting start is also forwarded, ahead of every other value.
-  reg [CTR_W-1:0] ctr;
-  reg ctr_exhausted;
-
-  always @* begin
-    ctr           = (forward_valid_reg && (forward_key_reg == key)) ? forward_ctr_reg : table_rd_data;
-    ctr_exhausted = exhausted_reg[key];
-    if (c_valid_reg && (c_key_reg == key)) begin
-      ctr           = c_ctr_inc;
-      ctr_exhausted = c_last;
-    end
-    if (start_valid && (start_key == key)) begin
-      ctr           = start_value;
-      ctr_exhausted = 1'b0;
-    end
-  end
+  wire [CTR_W-1:0] ctr = key_set ? bank_ctr[CTR_W+:CTR_W] : bank_ctr[0+:CTR_W];
+  wire             ctr_exhausted = bank_exhausted[key_set];
+  wire             key_ok = bank_ok[key_set];
 
   // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
-  // A message offered to the GCM keeps its decision and counter until it is
-  // taken, because an offer is never withdrawn. A fence that rises meanwhile
-  // turns the request into a discard TLP at the transmit port.
-  reg offer_reg;
-
+  // A message offered to the GCM keeps its decision, key set and counter until
+  // it is taken, because an offer is never withdrawn. A fence that rises
+  // meanwhile turns the request into a discard TLP at the transmit port.
   reg [1:0] action;
   reg       fail_key;
   reg       fail_exhausted;
@@ -314,8 +341,13 @@ module spk_tx_stage #(
     end
     if (!offer_reg) begin
       offer_ctr_reg <= ctr;
+      offer_set_reg <= key_set;
     end
   end
+
+  // The key store keeps the rows of this key until the GCM takes the message.
+  assign key_hold_valid = offer_reg;
+  assign key_hold_key   = {pair, offer_set_reg};
 
   always @(posedge clk) begin
     if (rst) begin

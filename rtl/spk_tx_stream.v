@@ -107,6 +107,8 @@ module spk_tx_stream #(
     input  wire [        STREAM_N-1:0] stream_tx_set,
     // key store
     input  wire [      (1<<KEY_W)-1:0] tx_key_valid,
+    output wire                        tx_key_hold_valid,
+    output wire [           KEY_W-1:0] tx_key_hold_key,
     input  wire                        tx_ctr_set_valid,
     input  wire [           KEY_W-1:0] tx_ctr_set_key,
     input  wire [           CTR_W-1:0] tx_ctr_set_value,
@@ -549,6 +551,8 @@ module spk_tx_stream #(
       .gcm_msg_decrypt     (gcm_msg_decrypt),
       .gcm_msg_late_discard(stage_request),
       .gcm_msg_discard     (gcm_msg_discard),
+      .key_hold_valid      (tx_key_hold_valid),
+      .key_hold_key        (tx_key_hold_key),
       .desc_valid          (desc_in_valid),
       .desc_ready          (desc_in_ready),
       .desc_data           (desc_in_data),

@@ -49,6 +49,8 @@ module spk_key_store_chk #(
     input logic                  tx_ks_gap_req,
     input logic                  tx_ks_gap_grant,
     input logic [(1<<KEY_W)-1:0] tx_key_valid,
+    input logic                  tx_key_hold_valid,
+    input logic [     KEY_W-1:0] tx_key_hold_key,
     input logic                  tx_ctr_set_valid,
     input logic [     KEY_W-1:0] tx_ctr_set_key,
     input logic [          14:0] tx_rk_wr_en,
@@ -197,8 +199,20 @@ module spk_key_store_chk #(
   ap_kw_ready :
   assert property (@(posedge clk) disable iff (rst) kw_busy |-> !kw_ready);
 
+  // A transmit load may wait behind an offered message on the same key, so
+  // only the cycles in which nothing holds it count toward the limit.
+  logic [15:0] load_age;
+
+  always_ff @(posedge clk) begin
+    if (rst || !kw_busy) begin
+      load_age <= '0;
+    end else if (!tx_key_hold_valid) begin
+      load_age <= load_age + 1'b1;
+    end
+  end
+
   ap_load_time :
-  assert property (@(posedge clk) disable iff (rst) kw_start |-> ##[1:LOAD_MAX] !kw_busy);
+  assert property (@(posedge clk) disable iff (rst) load_age <= LOAD_MAX);
 
   // --------------------------------------------------------------------------
   // Zeroization requests
@@ -274,8 +288,18 @@ module spk_key_store_chk #(
   for (genvar d = 0; d < 2; d++) begin : g_dir
 
     // The receive side starts a TLP before its stream lookup, which drops a
-    // TLP whose key is invalid, so only transmit reads must find it valid.
+    // TLP whose key is invalid, so only transmit reads are checked. A transmit
+    // read must find the key valid, or its rows untouched since the key was
+    // last valid, which is the case of a message that waited across the start
+    // of a load or zeroization.
     localparam bit READ_VALID = (d == 1);
+    logic hold_now;
+
+    always_comb hold_now = (d == 1) && tx_key_hold_valid;
+
+    // Keys whose rows were rewritten since they were last valid
+    logic [   KEY_N-1:0] rewritten;
+    logic [   KEY_N-1:0] clean_hist    [STAGE_N];
 
     // Valid bits seen by a message that started k cycles ago
     logic [   KEY_N-1:0] valid_hist    [STAGE_N];
@@ -287,14 +311,23 @@ module spk_key_store_chk #(
     logic [        13:0] wr_zero_prev;
     logic [14*KEY_W-1:0] wr_key_prev;
 
+    wire [KEY_N-1:0] newly_valid = key_valid[d] & ~valid_prev;
+
     always_comb begin
       valid_hist[0] = key_valid[d];
+      clean_hist[0] = ~rewritten;
       idle_hist[0]  = idle && diag_reads;
     end
 
     always_ff @(posedge clk) begin
+      if (rst) begin
+        rewritten <= {KEY_N{1'b1}};
+      end else begin
+        rewritten <= (rewritten & ~newly_valid) | (h_wr_en[d] ? (KEY_N'(1) << h_wr_key[d]) : '0);
+      end
       for (int k = 1; k < STAGE_N; k++) begin
         valid_hist[k] <= valid_hist[k-1];
+        clean_hist[k] <= clean_hist[k-1];
         idle_hist[k]  <= idle_hist[k-1];
       end
       valid_prev    <= key_valid[d];
@@ -304,8 +337,6 @@ module spk_key_store_chk #(
       load_end_prev <= wr_en[d][STAGE_N-1] && !wr_zero[d][STAGE_N-1];
       load_end_key  <= wr_key[d][KEY_W*(STAGE_N-1)+:KEY_W];
     end
-
-    wire [KEY_N-1:0] newly_valid = key_valid[d] & ~valid_prev;
 
     // Gap handshake
     // A grant is a cycle in which no message starts. One that comes while
@@ -318,7 +349,12 @@ module spk_key_store_chk #(
 
     ap_req_hold :
     assert property (@(posedge clk) disable iff (rst)
-      gap_req[d] && !gap_grant[d] && !kz_valid && !link_reset |=> gap_req[d]);
+      gap_req[d] && !gap_grant[d] && !kz_valid && !link_reset |=> gap_req[d] || hold_now);
+
+    // No wave rewrites the key of a transmit message that still waits to read it
+    ap_hold_no_wave :
+    assert property (@(posedge clk) disable iff (rst)
+      hold_now && h_wr_en[d] |-> h_wr_key[d] != tx_key_hold_key);
 
     ap_grant_wait :
     assert property (@(posedge clk) disable iff (rst)
@@ -338,7 +374,8 @@ module spk_key_store_chk #(
 
     ap_h_read_valid :
     assert property (@(posedge clk) disable iff (rst)
-      READ_VALID && h_rd_en[d] |-> valid_hist[0][h_rd_key[d]] || idle_hist[0]);
+      READ_VALID && h_rd_en[d] |->
+      valid_hist[0][h_rd_key[d]] || clean_hist[0][h_rd_key[d]] || idle_hist[0]);
 
     for (genvar k = 0; k < STAGE_N; k++) begin : g_stage
       wire [KEY_W-1:0] read_key = rd_key[d][KEY_W*k+:KEY_W];
@@ -352,7 +389,8 @@ module spk_key_store_chk #(
 
       ap_read_valid :
       assert property (@(posedge clk) disable iff (rst)
-        READ_VALID && rd_en[d][k] |-> valid_hist[k][read_key] || idle_hist[k]);
+        READ_VALID && rd_en[d][k] |->
+        valid_hist[k][read_key] || clean_hist[k][read_key] || idle_hist[k]);
 
       if (k > 0) begin : g_follow
         wire [KEY_W-1:0] prior_key = wr_key_prev[KEY_W*(k-1)+:KEY_W];
@@ -409,6 +447,11 @@ module spk_key_store_chk #(
 
     cp_zero_overlap :
     cover property (@(posedge clk) disable iff (rst) wr_en[d][0] && wr_zero[d][0] && overlap);
+
+    // A transmit message that waits on a key whose load or zeroization started
+    cp_hold_invalid :
+    cover property (@(posedge clk) disable iff (rst)
+      hold_now && !key_valid[d][tx_key_hold_key]);
   end
 
 endmodule

@@ -6,6 +6,7 @@ module spk_tx_stream_chk #(
     parameter SEG_N    = 2,
     parameter FUNC_N   = 64,
     parameter FUNC_W   = 6,
+    parameter STREAM_N = 16,
     parameter STREAM_W = 4,
     parameter KEY_W  = 7,
     parameter CTR_W  = 64
@@ -49,7 +50,11 @@ module spk_tx_stream_chk #(
     input wire                        gcm_msg_valid,
     input wire                        gcm_msg_ready,
     input wire [           KEY_W-1:0] gcm_msg_key,
+    input wire [                95:0] gcm_msg_iv,
     input wire [      (1<<KEY_W)-1:0] tx_key_valid,
+    input wire [        STREAM_N-1:0] stream_tx_set,
+    input wire                        tx_key_hold_valid,
+    input wire [           KEY_W-1:0] tx_key_hold_key,
     input wire                        gcm_beat_valid,
     input wire                        gcm_beat_ready,
     input wire [          DATA_W-1:0] gcm_beat_data,
@@ -193,6 +198,21 @@ module spk_tx_stream_chk #(
   a_key_valid :
   assert property (@(posedge clk) disable iff (rst) msg_first |-> tx_key_valid[gcm_msg_key]);
 
+  // The key set is the stream's current one in the cycle of the first offer,
+  // and the key set and counter then stay with the offer.
+  a_key_set_live :
+  assert property (@(posedge clk) disable iff (rst)
+    msg_first |-> gcm_msg_key[0] == stream_tx_set[stage_stream]);
+
+  a_offer_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    gcm_msg_valid && !gcm_msg_ready |=> gcm_msg_valid && $stable(gcm_msg_key) && $stable(gcm_msg_iv));
+
+  // The key store is told the key of every offer still waiting.
+  a_key_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    tx_key_hold_valid == msg_waiting_reg && (!tx_key_hold_valid || tx_key_hold_key == gcm_msg_key));
+
   // A counter is assigned only to a TLP of a function still bound to the
   // stream it was queued for, and never to a request of a fenced function.
   a_counter_bound :
@@ -212,12 +232,18 @@ module spk_tx_stream_chk #(
   // --------------------------------------------------------------------------
   // Leaving TLPs
   // --------------------------------------------------------------------------
-  // Each stream TLP leaving carries a counter above the last one of its key,
+  // Each stream TLP leaving carries the counter after the last one of its key,
   // and a clear TLP of a function whose entry was recorded bound is only a
-  // completer abort without data.
+  // completer abort without data. A counter start begins a new sequence only
+  // after the TLPs that took a counter before it have left, because a load may
+  // end while they are still on their way to the port.
   reg     [    CTR_W-1:0] last_ctr_reg[0:KEY_N-1];
   reg     [    KEY_N-1:0] seen_reg;
+  reg     [          7:0] pending_reg [0:KEY_N-1];
+  reg     [          7:0] older_reg   [0:KEY_N-1];
+  reg                     exit_stream;
   reg                     reuse;
+  reg                     skip;
   reg                     clear_bound;
   reg     [          7:0] first_byte;
   reg     [    KEY_W-1:0] key;
@@ -226,7 +252,9 @@ module spk_tx_stream_chk #(
 
   integer                 s;
   always @* begin
+    exit_stream = 1'b0;
     reuse       = 1'b0;
+    skip        = 1'b0;
     clear_bound = 1'b0;
     key         = {KEY_W{1'b0}};
     counter     = 64'd0;
@@ -235,6 +263,7 @@ module spk_tx_stream_chk #(
       check      = out_check[s*CHK_SEG_W+:CHK_SEG_W];
       if (m_tx_valid && m_tx_ready && m_tx_sop[s]) begin
         if (first_byte == 8'h9E) begin
+          exit_stream = 1'b1;
           key = {m_tx_data[256*s+8+:KEY_W-3], m_tx_data[256*s+22+:2], m_tx_data[256*s+21]};
           counter = {
             m_tx_data[256*s+32+:8],
@@ -249,6 +278,9 @@ module spk_tx_stream_chk #(
           if (seen_reg[key] && (counter[CTR_W-1:0] <= last_ctr_reg[key])) begin
             reuse = 1'b1;
           end
+          if (seen_reg[key] && (counter[CTR_W-1:0] != last_ctr_reg[key] + 1'b1)) begin
+            skip = 1'b1;
+          end
         end else if (check[2] &&
                      !((first_byte == 8'h0A) && (m_tx_data[256*s+53+:3] == 3'b100))) begin
           clear_bound = 1'b1;
@@ -257,24 +289,43 @@ module spk_tx_stream_chk #(
     end
   end
 
+  wire msg_commit = gcm_msg_valid && gcm_msg_ready;
+
   always @(posedge clk) begin
     if (rst) begin
       seen_reg <= {KEY_N{1'b0}};
-    end else begin
-      for (s = 0; s < SEG_N; s = s + 1) begin
-        if (m_tx_valid && m_tx_ready && m_tx_sop[s] && (m_tx_data[256*s+:8] == 8'h9E)) begin
-          seen_reg[key]     <= 1'b1;
-          last_ctr_reg[key] <= counter[CTR_W-1:0];
-        end
+      for (int k = 0; k < KEY_N; k++) begin
+        pending_reg[k] <= 8'd0;
+        older_reg[k]   <= 8'd0;
       end
-      if (tx_ctr_set_valid) begin
-        seen_reg[tx_ctr_set_key] <= 1'b0;
+    end else begin
+      if (exit_stream) begin
+        seen_reg[key]     <= 1'b1;
+        last_ctr_reg[key] <= counter[CTR_W-1:0];
+      end
+      for (int k = 0; k < KEY_N; k++) begin
+        logic       leaves;
+        logic       start;
+        logic [7:0] older_next;
+        leaves     = exit_stream && (key == KEY_W'(k));
+        start      = tx_ctr_set_valid && (tx_ctr_set_key == KEY_W'(k));
+        older_next = older_reg[k] - {7'd0, leaves && (older_reg[k] != 8'd0)};
+        if (start) older_next = pending_reg[k] - {7'd0, leaves};
+        pending_reg[k] <= pending_reg[k] + {7'd0, msg_commit && (gcm_msg_key == KEY_W'(k))} -
+            {7'd0, leaves};
+        older_reg[k] <= older_next;
+        if ((start || (leaves && older_reg[k] != 8'd0)) && older_next == 8'd0) begin
+          seen_reg[k] <= 1'b0;
+        end
       end
     end
   end
 
   a_counter_once :
   assert property (@(posedge clk) disable iff (rst) !reuse);
+
+  a_counter_next :
+  assert property (@(posedge clk) disable iff (rst) !skip);
 
   // The counter table holds one waiting counter start.
   a_counter_start_single :
@@ -322,6 +373,7 @@ bind spk_tx_stream spk_tx_stream_chk #(
     .SEG_N   (SEG_N),
     .FUNC_N  (FUNC_N),
     .FUNC_W  (FUNC_W),
+    .STREAM_N(STREAM_N),
     .STREAM_W(STREAM_W),
     .KEY_W (KEY_W),
     .CTR_W (CTR_W)
@@ -362,7 +414,11 @@ bind spk_tx_stream spk_tx_stream_chk #(
     .gcm_msg_valid         (gcm_msg_valid),
     .gcm_msg_ready         (gcm_msg_ready),
     .gcm_msg_key           (gcm_msg_key),
+    .gcm_msg_iv            (gcm_msg_iv),
     .tx_key_valid          (tx_key_valid),
+    .stream_tx_set         (stream_tx_set),
+    .tx_key_hold_valid     (tx_key_hold_valid),
+    .tx_key_hold_key       (tx_key_hold_key),
     .gcm_beat_valid        (gcm_beat_valid),
     .gcm_beat_ready        (gcm_beat_ready),
     .gcm_beat_data         (gcm_beat_data),

@@ -25,6 +25,8 @@ module tb_key_store;
   // A load on an idle store takes a fixed time, well inside the limit
   localparam LOAD_IDLE_CYCLES = 58;
   localparam LOAD_LIMIT_CYCLES = 200;
+  // A held message waits well past the time of an idle load
+  localparam HOLD_CYCLES = 100;
 
   // --------------------------------------------------------------------------
   // Clock and design under test
@@ -59,6 +61,13 @@ module tb_key_store;
   wire                 ctr_set_valid[2];
   wire  [   KEY_W-1:0] ctr_set_key  [2];
   wire  [   CTR_W-1:0] ctr_set_value[2];
+
+  // Transmit message admitted with its key and waiting to start. With
+  // +ks_no_hold the store is not told, as before the hold existed.
+  logic                hold_valid;
+  logic [   KEY_W-1:0] hold_key;
+  bit                  no_hold;
+  initial no_hold = $test$plusargs("ks_no_hold");
 
   spk_key_store #(
       .STREAM_N(STREAM_N),
@@ -102,6 +111,8 @@ module tb_key_store;
       .tx_ks_gap_req   (gap_req[1]),
       .tx_ks_gap_grant (gap_grant[1]),
       .tx_key_valid    (key_valid[1]),
+      .tx_key_hold_valid(hold_valid && !no_hold),
+      .tx_key_hold_key (hold_key),
       .tx_ctr_set_valid(ctr_set_valid[1]),
       .tx_ctr_set_key  (ctr_set_key[1]),
       .tx_ctr_set_value(ctr_set_value[1])
@@ -230,6 +241,10 @@ module tb_key_store;
   int               slot_key           [2] [RING];
   int               slot_vec           [2] [RING];
   logic [KEY_N-1:0] valid_prev         [2];
+  bit               hold_go = 1'b0;
+  bit               hold_release = 1'b0;
+  int               hold_vec;
+  int               hold_count = 0;
 
   function automatic int pick_key(int d);
     int key;
@@ -309,9 +324,18 @@ module tb_key_store;
     end
     gap_grant[d] = grant;
 
-    // Message start
+    // Message start. The held message starts in the first free cycle and
+    // keeps its hold in that cycle, as the transmit stage does.
+    if (d == 1 && hold_release) begin
+      hold_valid   = 1'b0;
+      hold_release = 1'b0;
+    end
     key = -1;
-    if (!grant && readback_on && readback_key[d] < KEY_N) begin
+    if (d == 1 && hold_go && !grant) begin
+      key          = int'(hold_key);
+      hold_go      = 1'b0;
+      hold_release = 1'b1;
+    end else if (!grant && readback_on && readback_key[d] < KEY_N) begin
       key = readback_key[d];
       readback_key[d]++;
     end else if (!grant && traffic_on) begin
@@ -321,6 +345,7 @@ module tb_key_store;
     slot_valid[d][start] = key >= 0;
     slot_key[d][start] = key;
     slot_vec[d][start] = (key >= 0) ? model_vec[d][key] : -1;
+    if (d == 1 && hold_release) slot_vec[d][start] = hold_vec;
     if (key >= 0) message_count++;
 
     h_rd_en[d]  = slot_valid[d][start];
@@ -573,6 +598,32 @@ module tb_key_store;
     end
   endtask
 
+  // A transmit message admitted with a key waits while that key is reloaded
+  // or its stream zeroized. The rows must not change until it has started.
+  task automatic test_hold(bit zero);
+    traffic_on = 1'b1;
+    for (int n = 0; n < 6; n++) begin
+      int key = random_target();
+      int stream = key >> SLOT_W;
+      wait_until_idle();
+      load(1, key, $urandom_range(vec_n - 1));
+      cycles(2);
+      hold_key   = KEY_W'(key);
+      hold_vec   = model_vec[1][key];
+      hold_valid = 1'b1;
+      cycles(1 + $urandom_range(3));
+      if (zero) zeroize(1'b0, stream);
+      else key_write(1, key, $urandom_range(vec_n - 1), {$urandom, $urandom});
+      cycles(HOLD_CYCLES);
+      `KS_CHECK(zero ? kz_busy : kw_busy, $sformatf("key %0d rewritten under a held message", key));
+      hold_go = 1'b1;
+      while (hold_go || hold_valid) @(negedge clk);
+      hold_count++;
+    end
+    wait_until_idle();
+    readback();
+  endtask
+
   task automatic test_rst_mid_load();
     traffic_on = 1'b1;
     fill(6);
@@ -597,6 +648,8 @@ module tb_key_store;
 
     rst        = 1'b1;
     link_reset = 1'b0;
+    hold_valid = 1'b0;
+    hold_key   = '0;
     kw_valid   = 1'b0;
     kw_dir     = 1'b0;
     kw_key     = '0;
@@ -634,6 +687,10 @@ module tb_key_store;
     test_zeroize_all();
     $display("%s: link_reset at cycle %0d", test_name, cycle);
     test_link_reset();
+    $display("%s: hold_reload at cycle %0d", test_name, cycle);
+    test_hold(1'b0);
+    $display("%s: hold_zeroize at cycle %0d", test_name, cycle);
+    test_hold(1'b1);
     $display("%s: rst_mid_load at cycle %0d", test_name, cycle);
     test_rst_mid_load();
 
@@ -643,9 +700,9 @@ module tb_key_store;
               "longest load %0d cycles, limit %0d", load_time_max, LOAD_LIMIT_CYCLES));
     $display("%s: zeroize all %0d cycles after rst (random gap wait), %0d on command (no wait)",
              test_name, zero_all_cycles, zero_command_cycles);
-    $display("%s: %0d loads, %0d refused, %0d aborted, %0d messages, %0d/%0d waves", test_name,
-             accepted_count, refused_count, aborted_count, message_count, grant_count[0],
-             grant_count[1]);
+    $display("%s: %0d loads, %0d refused, %0d aborted, %0d messages, %0d/%0d waves, %0d held",
+             test_name, accepted_count, refused_count, aborted_count, message_count,
+             grant_count[0], grant_count[1], hold_count);
     $display("RESULT: %s %0d passed, %0d failed", test_name, passed, failed);
     if (failed != 0) $fatal(1, "%s failed", test_name);
     $finish;
