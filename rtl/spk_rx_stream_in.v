@@ -426,6 +426,8 @@ module spk_rx_stream_in #(
   ) u_lookup (
       .clk             (clk),
       .rst             (rst),
+      .msg_fire        (msg_fire),
+      .msg_key         (gcm_msg_key),
       .in_fire         (in_fire),
       .rd_en           (in_fire && msg_here),
       .rd_key          (c_rec[msg_ctx][R_KEY+:KEY_W]),

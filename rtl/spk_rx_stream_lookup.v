@@ -7,10 +7,15 @@ module spk_rx_stream_lookup #(
     parameter STREAM_N = `SPK_STREAM_N,
     parameter STREAM_W = `SPK_STREAM_W,
     parameter KEY_W    = `SPK_KEY_W(`SPK_STREAM_W),
-    parameter CTR_W    = `SPK_CTR_W
+    parameter CTR_W    = `SPK_CTR_W,
+    parameter AHEAD_W  = 4
 ) (
     input wire clk,
     input wire rst,
+
+    // descriptor taken by the GCM
+    input wire             msg_fire,
+    input wire [KEY_W-1:0] msg_key,
 
     // message entering stage 1
     input wire             in_fire,
@@ -37,6 +42,40 @@ module spk_rx_stream_lookup #(
 );
 
   localparam KEY_N = 1 << KEY_W;
+  localparam AHEAD_N = 1 << AHEAD_W;
+
+  // --------------------------------------------------------------------------
+  // Valid bit taken with the rows
+  // --------------------------------------------------------------------------
+  // The GCM reads a message's rows from the cycle it takes the descriptor, so
+  // the valid bit is sampled then and queued until the lookup of that message.
+  // A load that ends between the two would otherwise pass a message that read
+  // the rows before the wave. Lookups follow descriptors in order, one each.
+  reg [AHEAD_N-1:0] taken_valid_reg;
+  reg [AHEAD_W-1:0] taken_push_reg;
+  reg [AHEAD_W-1:0] taken_pop_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      taken_push_reg <= {AHEAD_W{1'b0}};
+      taken_pop_reg  <= {AHEAD_W{1'b0}};
+    end else begin
+      if (msg_fire) begin
+        taken_push_reg <= taken_push_reg + 1'b1;
+      end
+      if (lk_fire) begin
+        taken_pop_reg <= taken_pop_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (msg_fire) begin
+      taken_valid_reg[taken_push_reg] <= rx_key_valid[msg_key];
+    end
+  end
+
+  wire key_valid_now = rx_key_valid[s1_key] && taken_valid_reg[taken_pop_reg];
 
   // --------------------------------------------------------------------------
   // Stage 1 counter state
@@ -77,7 +116,7 @@ module spk_rx_stream_lookup #(
     end else if (stream_failed[s1_stream] || lk_failed[s1_stream]) begin
       lk_ok_now = 1'b0;
       lk_cause_now = `SPK_SFAIL_NONE;
-    end else if (!rx_key_valid[s1_key]) begin
+    end else if (!key_valid_now) begin
       lk_ok_now = 1'b0;
       lk_cause_now = `SPK_SFAIL_KEY;
     end else if (s1_exh_reg) begin
