@@ -36,6 +36,7 @@ class Run:
         self.ins = {}
         self.outs = []
         self.tagdrops = []
+        self.takes = []
         self.sfails = []
         self.windows = []
         self.idle = []
@@ -79,6 +80,8 @@ def parse(path):
                     payload=b"" if f[8] == "-" else bytes.fromhex(f[8]))
             elif kind == "OUT":
                 run.outs.append((int(f[1]), bytes.fromhex(f[2]), int(f[3])))
+            elif kind == "GTAKE":
+                run.takes.append((int(f[1]), int(f[2]), int(f[3])))
             elif kind == "TAGDROP":
                 run.tagdrops.append((int(f[1]), int(f[2])))
             elif kind == "SFAIL":
@@ -129,12 +132,11 @@ def key_invalid_after(run, key, cycle):
     return any(when > cycle and not value for when, value in run.keyvalid[key])
 
 
-def key_load_at(run, key, cycle):
-    load, start = None, None
-    for when, n, value in run.ctrsets[key]:
-        if when <= cycle:
-            load, start = n, value
-    return load, start
+def key_start(run, key, load):
+    for _, n, value in run.ctrsets[key]:
+        if n == load:
+            return value
+    return None
 
 
 def ca_form(hdr):
@@ -198,6 +200,11 @@ def check(run, limits):
     latency_clear = []
     held_over_fence = 0
     ksets = collections.defaultdict(list)
+    # A reset discards the messages in flight, so the order restarts after it.
+    reset_at = run.reset if run.reset is not None else -1
+    takes = {False: [t for t in run.takes if t[0] < reset_at],
+             True: [t for t in run.takes if t[0] >= reset_at]}
+    take_index = {False: 0, True: 0}
 
     for position, (cycle, data, offered) in enumerate(run.outs):
         info = parse_tlp(data)
@@ -242,10 +249,21 @@ def check(run, limits):
             expected_sub = 0 if entry["src"] in POSTED else (1 if entry["src"] == SRC_NP else 2)
             if info["sub"] != expected_sub:
                 error(f"TLP {tlp_id}: sub-stream {info['sub']} for source {entry['src']}")
+            # Stream TLPs leave in the order the GCM took them, and each one is
+            # encrypted with the rows its key held when it was taken.
             key = (info["stream"] << 3) | (info["sub"] << 1) | info["kset"]
-            load, start = key_load_at(run, key, cycle)
-            if load is None:
-                error(f"TLP {tlp_id}: key {key} never loaded")
+            epoch = cycle >= reset_at
+            if take_index[epoch] >= len(takes[epoch]):
+                error(f"TLP {tlp_id}: no GCM message for it")
+                continue
+            _, take_key, load = takes[epoch][take_index[epoch]]
+            take_index[epoch] += 1
+            if take_key != key:
+                error(f"TLP {tlp_id}: key {key} but the GCM took key {take_key}")
+                continue
+            start = key_start(run, key, load)
+            if start is None:
+                error(f"TLP {tlp_id}: encrypted with rows of key {key} that no load wrote")
                 continue
             counters[(key, load)].append((info["counter"], tlp_id, start))
             ksets[info["stream"]].append(info["kset"])
@@ -391,6 +409,12 @@ def check(run, limits):
         notes.append(f"idle beats {idle} in switch window {start}..{end}")
         if idle > limits.window_idle:
             error(f"{idle} idle beats around the key-set switch")
+    if limits.all_sent:
+        lost = [i for i in run.ins if i not in seen]
+        if lost:
+            error(f"{len(lost)} TLPs not sent, first {min(lost)}")
+    if limits.no_sfail and run.sfails:
+        error(f"stream failure {run.sfails[0]}")
     if limits.expect_sfail is not None:
         if limits.expect_sfail not in {cause for _, _, cause in run.sfails}:
             error(f"no stream failure with cause {limits.expect_sfail}")
@@ -425,6 +449,8 @@ def main():
     parser.add_argument("--expect-discard", action="store_true")
     parser.add_argument("--last-once", type=int, default=None)
     parser.add_argument("--expect-ca", action="store_true")
+    parser.add_argument("--all-sent", action="store_true")
+    parser.add_argument("--no-sfail", action="store_true")
     args = parser.parse_args()
     run = parse(args.log)
     errors, notes = check(run, args)

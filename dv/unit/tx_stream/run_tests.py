@@ -30,6 +30,9 @@ TESTS = [
     ("large", "keyinvalid", 7, 0, 2000, [], ["--expect-sfail", "5"]),
     ("large", "perf", 8, 20000, 400000, [], ["--max-idle", "5"]),
     ("large", "reset", 9, 600, 8000, [], []),
+    ("large", "keyset_hold", 26, 60, 8000, ["+gcm_ctx=16"], ["--all-sent", "--no-sfail"]),
+    ("large", "key_reload", 27, 300, 12000, [], ["--all-sent", "--no-sfail"]),
+    ("large", "key_zeroize", 28, 300, 12000, [], ["--expect-sfail", "5"]),
     ("small", "latency", 11, 0, 10000, [], ["--max-latency", "26"]),
     ("small", "random", 12, 1500, 32000, [], []),
     ("small", "keyswitch", 13, 600, 26000, ["+gcm_ctx=8"], ["--window-idle", "0"]),
@@ -42,6 +45,9 @@ TESTS = [
     ("small", "keyinvalid", 17, 0, 2000, [], ["--expect-sfail", "5"]),
     ("small", "perf", 18, 4000, 160000, [], ["--max-idle", "5"]),
     ("small", "reset", 19, 600, 11000, [], []),
+    ("small", "keyset_hold", 36, 60, 12000, ["+gcm_ctx=16"], ["--all-sent", "--no-sfail"]),
+    ("small", "key_reload", 37, 300, 20000, [], ["--all-sent", "--no-sfail"]),
+    ("small", "key_zeroize", 38, 300, 20000, [], ["--expect-sfail", "5"]),
 ]
 
 

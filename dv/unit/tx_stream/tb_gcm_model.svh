@@ -65,6 +65,11 @@ longint g_last_tag_time = 0;
 longint g_start_at = 64'h7fff_ffff_ffff_ffff;
 reg gcm_stall_now = 1'b0;
 
+// Set by a scenario to refuse every descriptor or every beat for a while
+bit gcm_refuse = 1'b0;
+bit g_offer_wait = 1'b0;
+bit gcm_beats_off = 1'b0;
+
 function automatic int g_outstanding();
   int n = 0;
   for (int i = gmsg.size() - 1; i >= 0 && i >= gmsg.size() - 64; i--) begin
@@ -75,7 +80,7 @@ endfunction
 
 // beat ready: hold a message start until its keystream is ready
 always @* begin
-  gcm_beat_ready = !gcm_stall_now;
+  gcm_beat_ready = !gcm_stall_now && !gcm_beats_off;
   if (gcm_beat_valid && gcm_beat_sop && (cyc < g_start_at)) gcm_beat_ready = 1'b0;
 end
 
@@ -94,10 +99,17 @@ always @(posedge clk) begin
     g_tag_time.delete();
     g_cur = -1;
     g_next = 0;
+    g_offer_wait = 1'b0;
     g_tag_msg = 0;
     g_last_tag_time = 0;
     g_start_at = 64'h7fff_ffff_ffff_ffff;
   end else begin
+    // A message is admitted with a valid key at its first offer. Its key may
+    // become invalid while it waits, because a load or zeroization has started.
+    if (gcm_msg_valid && !g_offer_wait && !tx_key_valid[gcm_msg_key])
+      fail($sformatf("gcm: message offered on invalid key %0d", gcm_msg_key));
+    g_offer_wait = gcm_msg_valid && !gcm_msg_ready;
+
     // message descriptor
     if (gcm_msg_valid && gcm_msg_ready) begin
       m = '{default: 0};
@@ -110,10 +122,9 @@ always @(posedge clk) begin
       if (gcm_msg_decrypt) fail("gcm: decrypt on transmit");
       if (gcm_msg_late_discard) fail("gcm: late discard on transmit");
       if (gcm_msg_discard) fail("gcm: early discard");
-      if (!tx_key_valid[gcm_msg_key])
-        fail($sformatf("gcm: message on invalid key %0d", gcm_msg_key));
       if (m.text_n > 0) tb_gcm_keystream(m.key, m.load, m.iv, m.text_n, m.ks);
       gmsg.push_back(m);
+      $fdisplay(log_fd, "GTAKE %0d %0d %0d", cyc, m.key, m.load);
     end
     // data beat
     if (gcm_beat_valid && gcm_beat_ready) begin
@@ -210,7 +221,7 @@ always @(posedge clk) begin
       void'(g_tag_time.pop_front());
     end
     g_start_at = (g_next < gmsg.size()) ? gmsg[g_next].taken + ks_lat : 64'h7fff_ffff_ffff_ffff;
-    gcm_msg_ready <= (g_outstanding() < gcm_ctx) &&
+    gcm_msg_ready <= (g_outstanding() < gcm_ctx) && !gcm_refuse &&
                      !(gcm_stall != 0 && ($urandom % 100) < gcm_stall);
     gcm_stall_now <= (gcm_stall != 0) && (($urandom % 100) < gcm_stall);
   end

@@ -432,6 +432,107 @@ task automatic test_msix(input int n);
 endtask
 
 // ----------------------------------------------------------------------------
+// Key set switch while the stage holds a TLP it has not offered
+// ----------------------------------------------------------------------------
+// The GCM takes descriptors but no beats, so the descriptor queue fills and
+// the stage keeps its TLP. KEYSET then moves stream 0 to set 1 and set 0 is
+// reloaded at once. The held TLP must leave under set 1.
+task automatic test_keyset_hold(input int n);
+  int held = 0;
+  int waited = 0;
+  bind_func(1, 1, 0);
+  @(posedge clk);
+  fc_inf = 6'b111111;
+  for (int i = 0; i < n; i++) begin
+    queue_tlp(make_tlp(SRC_P, 1, 1 + ($urandom % 64), i % 2, 0));
+    if (i % 5 == 4) queue_tlp(make_tlp(SRC_NP, 1, 0, 0, 1));
+  end
+  wait (in_count >= 4);
+  gcm_beats_off <= 1;
+  while (held < 4 && waited < 4000) begin
+    @(posedge clk);
+    waited++;
+    held = (dut.u_stage.b_valid_reg && !gcm_msg_valid) ? held + 1 : 0;
+  end
+  if (held < 4) fail("keyset_hold: the stage never held a TLP without offering it");
+  set_keyset(0, 1);
+  @(posedge clk);
+  for (int sub = 0; sub < 3; sub++) begin
+    tx_key_valid[{STREAM_W'(0), 2'(sub), 1'b0}] <= 1'b0;
+    $fdisplay(log_fd, "KEYVALID %0d %0d 0", cyc + 1, {STREAM_W'(0), 2'(sub), 1'b0});
+  end
+  wait_cycles(20);
+  gcm_beats_off <= 0;
+  drain(100000);
+endtask
+
+// ----------------------------------------------------------------------------
+// Key load or zeroization under an offered message
+// ----------------------------------------------------------------------------
+// The testbench stands in for the key store. A key's rows change only when
+// no offered message of that key waits, unless +tx_no_hold makes it ignore
+// the hold as the store did before.
+bit no_hold = 1'b0;
+initial no_hold = $test$plusargs("tx_no_hold");
+
+task automatic rewrite_key(input int key, input bit zero);
+  tx_key_valid[key] <= 1'b0;
+  $fdisplay(log_fd, "KEYVALID %0d %0d 0", cyc + 1, key);
+  @(posedge clk);
+  while (!no_hold && tx_key_hold_valid && tx_key_hold_key == KEY_W'(key)) @(posedge clk);
+  if (zero) begin
+    key_load[key]++;
+    $fdisplay(log_fd, "KEYROWS %0d %0d %0d", cyc + 1, key, key_load[key]);
+  end else begin
+    load_counter(key, {$urandom, $urandom} >> 2);
+    end_loads();
+    tx_key_valid[key] <= 1'b1;
+    $fdisplay(log_fd, "KEYVALID %0d %0d 1", cyc + 1, key);
+  end
+endtask
+
+// A message of stream 0 under set 0 is offered and refused. KEYSET moves
+// the stream to set 1, and set 0 is reloaded, or the stream is zeroized,
+// while the message waits. The GCM takes it 30 cycles later.
+task automatic test_key_rewrite(input int n, input bit zero);
+  int waited = 0;
+  int key;
+  bind_func(1, 1, 0);
+  bind_func(2, 1, 0);
+  @(posedge clk);
+  fc_inf = 6'b111111;
+  for (int i = 0; i < n; i++) begin
+    queue_tlp(make_tlp(SRC_P, 1 + (i % 2), 1 + ($urandom % 64), i % 3 == 0, 0));
+    if (i % 6 == 5) queue_tlp(make_tlp(SRC_NP, 1, 0, 0, 1));
+    if (i % 9 == 8) queue_tlp(make_tlp(SRC_MMIO, 2, 1 + ($urandom % 16), 0, 0));
+  end
+  wait (in_count >= n / 4);
+  gcm_refuse <= 1;
+  while (!tx_key_hold_valid && waited < 4000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!tx_key_hold_valid) fail("key_rewrite: no message waited for the GCM");
+  key = int'(tx_key_hold_key);
+  $fdisplay(log_fd, "NOTE %0d message of key %0d waits", cyc, key);
+  fork
+    begin
+      wait_cycles(30);
+      gcm_refuse <= 0;
+    end
+  join_none
+  if (zero) begin
+    for (int slot = 0; slot < 8; slot++) begin
+      if (((slot >> 1) & 3) != 3) rewrite_key(slot, 1'b1);
+    end
+  end else begin
+    set_keyset(0, 1);
+    for (int sub = 0; sub < 3; sub++) rewrite_key({STREAM_W'(0), 2'(sub), 1'b0}, 1'b0);
+  end
+  drain(100000);
+endtask
+
+// ----------------------------------------------------------------------------
 // Test selection
 // ----------------------------------------------------------------------------
 initial begin
@@ -461,6 +562,9 @@ initial begin
     "latency": test_latency();
     "reset": test_reset(n);
     "msix": test_msix(n);
+    "keyset_hold": test_keyset_hold(n);
+    "key_reload": test_key_rewrite(n, 1'b0);
+    "key_zeroize": test_key_rewrite(n, 1'b1);
     default: fail({"unknown test ", test_name});
   endcase
   $fdisplay(log_fd, "STAT %0d %0d %0d %0d", first_beat, last_beat, busy_beats, out_count);

@@ -136,6 +136,8 @@ module tb_tx_stream;
   wire txr_tag_drop_valid;
   wire [TAG_W-1:0] txr_tag_drop_tag;
   wire [FUNC_N-1:0] txq_busy;
+  wire tx_key_hold_valid;
+  wire [KEY_W-1:0] tx_key_hold_key;
   wire rtr_data_ready_none = 1'b0;
   wire np_data_ready_none = 1'b0;
 
@@ -217,6 +219,8 @@ module tb_tx_stream;
       .stream_failed         (stream_failed),
       .stream_tx_set         (stream_tx_set),
       .tx_key_valid          (tx_key_valid),
+      .tx_key_hold_valid     (tx_key_hold_valid),
+      .tx_key_hold_key       (tx_key_hold_key),
       .tx_ctr_set_valid      (tx_ctr_set_valid),
       .tx_ctr_set_key        (tx_ctr_set_key),
       .tx_ctr_set_value      (tx_ctr_set_value),
