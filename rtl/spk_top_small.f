@@ -58,6 +58,7 @@ rtl/spk_tdi.v
 rtl/spk_top.v
 rtl/spk_tx_arbiter.v
 rtl/spk_tx_fifo.v
+rtl/spk_tx_np_queue.v
 rtl/spk_tx_output.v
 rtl/spk_tx_packer.v
 rtl/spk_tx_queue.v

@@ -15,8 +15,6 @@ module spk_tx_arbiter #(
     input  wire             cpl_valid,
     input  wire [      6:0] cpl_len,
     input  wire [SEQ_W-1:0] cpl_seq,
-    // posted entries taken so far
-    output wire [SEQ_W-1:0] p_taken,
     // grant, one TLP per cycle
     input  wire             take_ready,
     output wire             take_valid,
@@ -107,7 +105,6 @@ module spk_tx_arbiter #(
 
   assign take_valid = pick_found;
   assign take_class = pick;
-  assign p_taken    = p_taken_reg;
 
   wire take = take_valid && take_ready;
   wire take_p = take && (pick == CLASS_P);

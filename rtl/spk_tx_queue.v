@@ -7,7 +7,6 @@ module spk_tx_queue #(
     parameter FUNC_W    = 6,
     parameter STREAM_W  = 4,
     parameter SRC_N     = 1,
-    parameter DATA_EN   = 1,
     parameter HDR_DEPTH = 16,
     parameter ROWS      = 64,
     parameter SEQ_W     = 16
@@ -25,7 +24,6 @@ module spk_tx_queue #(
     input  wire [      SRC_N*128-1:0] s_hdr,
     input  wire [          SRC_N-1:0] s_h4,
     input  wire [       SRC_N*11-1:0] s_len_dw,
-    input  wire [          SRC_N-1:0] s_tag_report,
     input  wire [   SRC_N*DATA_W-1:0] s_data,
     input  wire [          SRC_N-1:0] s_data_valid,
     output wire [          SRC_N-1:0] s_data_ready,
@@ -45,7 +43,6 @@ module spk_tx_queue #(
     output wire [              127:0] m_hdr,
     output wire                       m_h4,
     output wire [                6:0] m_len,
-    output wire                       m_tag_report,
     output wire                       m_bound,
     output wire [       STREAM_W-1:0] m_stream,
     output wire [          SEQ_W-1:0] m_seq,
@@ -63,7 +60,7 @@ module spk_tx_queue #(
   localparam NDW = DATA_W / 32;
   localparam LOG_NDW = $clog2(NDW);
   localparam [7:0] NDW_LESS = 8'(NDW - 1);
-  localparam REC_W = FUNC_W + 138 + STREAM_W;
+  localparam REC_W = FUNC_W + 137 + STREAM_W;
   localparam ENT_W = REC_W + SEQ_W;
   localparam HDR_AW = $clog2(HDR_DEPTH);
   localparam ROW_AW = $clog2(ROWS);
@@ -84,7 +81,6 @@ module spk_tx_queue #(
   wire [   SRC_SLOTS*128-1:0] src_hdr;
   wire [       SRC_SLOTS-1:0] src_h4;
   wire [    SRC_SLOTS*11-1:0] src_len_dw;
-  wire [       SRC_SLOTS-1:0] src_tag_report;
   wire [SRC_SLOTS*DATA_W-1:0] src_data;
   wire [       SRC_SLOTS-1:0] src_data_valid;
 
@@ -97,7 +93,6 @@ module spk_tx_queue #(
         assign src_hdr[g*128+:128]         = s_hdr[g*128+:128];
         assign src_h4[g]                   = s_h4[g];
         assign src_len_dw[g*11+:11]        = s_len_dw[g*11+:11];
-        assign src_tag_report[g]           = s_tag_report[g];
         assign src_data[g*DATA_W+:DATA_W]  = s_data[g*DATA_W+:DATA_W];
         assign src_data_valid[g]           = s_data_valid[g];
       end else begin : g_none
@@ -106,7 +101,6 @@ module spk_tx_queue #(
         assign src_hdr[g*128+:128]         = 128'd0;
         assign src_h4[g]                   = 1'b0;
         assign src_len_dw[g*11+:11]        = 11'd0;
-        assign src_tag_report[g]           = 1'b0;
         assign src_data[g*DATA_W+:DATA_W]  = {DATA_W{1'b0}};
         assign src_data_valid[g]           = 1'b0;
       end
@@ -144,7 +138,6 @@ module spk_tx_queue #(
   wire [10:0] pick_len_dw = src_len_dw[pick*11+:11];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [6:0] pick_len = pick_len_dw[6:0];
-  wire pick_tag_report = src_tag_report[pick];
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the quotient bits of the rounded length are used.
   wire [7:0] pick_rows_round = {1'b0, pick_len} + NDW_LESS;
@@ -165,7 +158,7 @@ module spk_tx_queue #(
   wire rd_issue;
   wire rd_bank;
   wire wr_bank = wr_row_reg[0];
-  wire bank_clash = rd_issue && (rd_bank == wr_bank) && (DATA_EN != 0);
+  wire bank_clash = rd_issue && (rd_bank == wr_bank);
   wire data_fire = wr_busy_reg && src_data_valid[wr_src_reg] && !bank_clash && !rst;
   wire data_done = data_fire && (wr_rows_left_reg == 4'd1);
 
@@ -182,7 +175,6 @@ module spk_tx_queue #(
   wire [REC_W-1:0] pick_rec = {
     if_stream[pick_func*STREAM_W+:STREAM_W],
     if_bound[pick_func],
-    pick_tag_report,
     pick_len,
     pick_h4,
     pick_hdr,
@@ -267,137 +259,121 @@ module spk_tx_queue #(
       .count  (hdr_count)
   );
 
-  assign m_func       = head_ent[0+:FUNC_W];
-  assign m_hdr        = head_ent[FUNC_W+:128];
-  assign m_h4         = head_ent[FUNC_W+128];
-  assign m_len        = head_ent[FUNC_W+129+:7];
-  assign m_tag_report = head_ent[FUNC_W+136];
-  assign m_bound      = head_ent[FUNC_W+137];
-  assign m_stream     = head_ent[FUNC_W+138+:STREAM_W];
-  assign m_seq        = head_ent[REC_W+:SEQ_W];
+  assign m_func   = head_ent[0+:FUNC_W];
+  assign m_hdr    = head_ent[FUNC_W+:128];
+  assign m_h4     = head_ent[FUNC_W+128];
+  assign m_len    = head_ent[FUNC_W+129+:7];
+  assign m_bound  = head_ent[FUNC_W+136];
+  assign m_stream = head_ent[FUNC_W+137+:STREAM_W];
+  assign m_seq    = head_ent[REC_W+:SEQ_W];
 
   // --------------------------------------------------------------------------
   // Payload banks and row reader
   // --------------------------------------------------------------------------
-  generate
-    if (DATA_EN != 0) begin : g_data
-      wire                          cmd_head_valid;
-      wire                          cmd_head_skip;
-      wire [                   3:0] cmd_head_rows;
-      wire                          cmd_pop;
-      // Spare FIFO outputs: the command queue is flow controlled by its
-      // ready and the row queue by the room check.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [   $clog2(CMD_DEPTH):0] cmd_count;
-      wire                          rowbuf_s_ready;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg  [                   3:0] rd_count_reg;
-      reg  [            ROW_AW-1:0] rd_row_reg;
-      reg                           rd_pending_reg;
-      reg                           rd_bank_reg;
-      wire [$clog2(ROWBUF_DEPTH):0] rowbuf_count;
-      wire [            DATA_W-1:0] bank_rdata0;
-      wire [            DATA_W-1:0] bank_rdata1;
-      wire [            DATA_W-1:0] wr_data = src_data[wr_src_reg*DATA_W+:DATA_W];
+  wire                          cmd_head_valid;
+  wire                          cmd_head_skip;
+  wire [                   3:0] cmd_head_rows;
+  wire                          cmd_pop;
+  // Spare FIFO outputs: the command queue is flow controlled by its
+  // ready and the row queue by the room check.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   $clog2(CMD_DEPTH):0] cmd_count;
+  wire                          rowbuf_s_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [                   3:0] rd_count_reg;
+  reg  [            ROW_AW-1:0] rd_row_reg;
+  reg                           rd_pending_reg;
+  reg                           rd_bank_reg;
+  wire [$clog2(ROWBUF_DEPTH):0] rowbuf_count;
+  wire [            DATA_W-1:0] bank_rdata0;
+  wire [            DATA_W-1:0] bank_rdata1;
+  wire [            DATA_W-1:0] wr_data = src_data[wr_src_reg*DATA_W+:DATA_W];
 
-      spk_tx_fifo #(
-          .WIDTH(5),
-          .DEPTH(CMD_DEPTH)
-      ) u_cmd_fifo (
-          .clk    (clk),
-          .rst    (rst),
-          .s_valid(cmd_valid),
-          .s_ready(cmd_ready),
-          .s_data ({cmd_skip, cmd_rows}),
-          .m_valid(cmd_head_valid),
-          .m_ready(cmd_pop),
-          .m_data ({cmd_head_skip, cmd_head_rows}),
-          .count  (cmd_count)
-      );
+  spk_tx_fifo #(
+      .WIDTH(5),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(cmd_valid),
+      .s_ready(cmd_ready),
+      .s_data ({cmd_skip, cmd_rows}),
+      .m_valid(cmd_head_valid),
+      .m_ready(cmd_pop),
+      .m_data ({cmd_head_skip, cmd_head_rows}),
+      .count  (cmd_count)
+  );
 
-      wire room = ({1'b0, rowbuf_count} + {{$clog2(
-          ROWBUF_DEPTH
-      ) {1'b0}}, rd_pending_reg}) < ROWBUF_DEPTH[$clog2(
-          ROWBUF_DEPTH
-      )+1:0];
-      assign rd_issue = cmd_head_valid && !cmd_head_skip && room;
-      assign rd_bank = rd_row_reg[0];
-      assign cmd_pop    = cmd_head_valid && (cmd_head_skip ||
-                                            (rd_issue && (rd_count_reg + 4'd1 == cmd_head_rows)));
-      assign rows_freed = (cmd_head_valid && cmd_head_skip) ? cmd_head_rows : {3'd0, rd_issue};
+  wire room = ({1'b0, rowbuf_count} + {{$clog2(
+      ROWBUF_DEPTH
+  ) {1'b0}}, rd_pending_reg}) < ROWBUF_DEPTH[$clog2(
+      ROWBUF_DEPTH
+  )+1:0];
+  assign rd_issue = cmd_head_valid && !cmd_head_skip && room;
+  assign rd_bank = rd_row_reg[0];
+  assign cmd_pop    = cmd_head_valid && (cmd_head_skip ||
+                                        (rd_issue && (rd_count_reg + 4'd1 == cmd_head_rows)));
+  assign rows_freed = (cmd_head_valid && cmd_head_skip) ? cmd_head_rows : {3'd0, rd_issue};
 
-      always @(posedge clk) begin
-        if (rst) begin
-          rd_count_reg   <= 4'd0;
-          rd_row_reg     <= {ROW_AW{1'b0}};
-          rd_pending_reg <= 1'b0;
-          rd_bank_reg    <= 1'b0;
-        end else begin
-          rd_pending_reg <= rd_issue;
-          rd_bank_reg    <= rd_bank;
-          if (cmd_head_valid && cmd_head_skip) begin
-            rd_row_reg <= rd_row_reg + {{(ROW_AW - 4) {1'b0}}, cmd_head_rows};
-          end else if (rd_issue) begin
-            rd_row_reg <= rd_row_reg + 1'b1;
-          end
-          if (cmd_pop) begin
-            rd_count_reg <= 4'd0;
-          end else if (rd_issue) begin
-            rd_count_reg <= rd_count_reg + 4'd1;
-          end
-        end
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_count_reg   <= 4'd0;
+      rd_row_reg     <= {ROW_AW{1'b0}};
+      rd_pending_reg <= 1'b0;
+      rd_bank_reg    <= 1'b0;
+    end else begin
+      rd_pending_reg <= rd_issue;
+      rd_bank_reg    <= rd_bank;
+      if (cmd_head_valid && cmd_head_skip) begin
+        rd_row_reg <= rd_row_reg + {{(ROW_AW - 4) {1'b0}}, cmd_head_rows};
+      end else if (rd_issue) begin
+        rd_row_reg <= rd_row_reg + 1'b1;
       end
-
-      spk_ram_sp #(
-          .WIDTH(DATA_W),
-          .DEPTH(ROWS / 2)
-      ) u_bank0 (
-          .clk  (clk),
-          .en   ((data_fire && !wr_bank) || (rd_issue && !rd_bank)),
-          .we   (data_fire && !wr_bank),
-          .addr (data_fire && !wr_bank ? wr_row_reg[ROW_AW-1:1] : rd_row_reg[ROW_AW-1:1]),
-          .wdata(wr_data),
-          .rdata(bank_rdata0)
-      );
-
-      spk_ram_sp #(
-          .WIDTH(DATA_W),
-          .DEPTH(ROWS / 2)
-      ) u_bank1 (
-          .clk  (clk),
-          .en   ((data_fire && wr_bank) || (rd_issue && rd_bank)),
-          .we   (data_fire && wr_bank),
-          .addr (data_fire && wr_bank ? wr_row_reg[ROW_AW-1:1] : rd_row_reg[ROW_AW-1:1]),
-          .wdata(wr_data),
-          .rdata(bank_rdata1)
-      );
-
-      spk_tx_fifo #(
-          .WIDTH(DATA_W),
-          .DEPTH(ROWBUF_DEPTH)
-      ) u_row_fifo (
-          .clk    (clk),
-          .rst    (rst),
-          .s_valid(rd_pending_reg),
-          .s_ready(rowbuf_s_ready),
-          .s_data (rd_bank_reg ? bank_rdata1 : bank_rdata0),
-          .m_valid(row_valid),
-          .m_ready(row_ready),
-          .m_data (row_data),
-          .count  (rowbuf_count)
-      );
-    end else begin : g_no_data
-      // A queue without payload ignores the row ports.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_inputs = &{1'b0, src_data, cmd_valid, cmd_skip, cmd_rows, row_ready};
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign rd_issue   = 1'b0;
-      assign rd_bank    = 1'b0;
-      assign rows_freed = 4'd0;
-      assign cmd_ready  = 1'b1;
-      assign row_valid  = 1'b0;
-      assign row_data   = {DATA_W{1'b0}};
+      if (cmd_pop) begin
+        rd_count_reg <= 4'd0;
+      end else if (rd_issue) begin
+        rd_count_reg <= rd_count_reg + 4'd1;
+      end
     end
-  endgenerate
+  end
+
+  spk_ram_sp #(
+      .WIDTH(DATA_W),
+      .DEPTH(ROWS / 2)
+  ) u_bank0 (
+      .clk  (clk),
+      .en   ((data_fire && !wr_bank) || (rd_issue && !rd_bank)),
+      .we   (data_fire && !wr_bank),
+      .addr (data_fire && !wr_bank ? wr_row_reg[ROW_AW-1:1] : rd_row_reg[ROW_AW-1:1]),
+      .wdata(wr_data),
+      .rdata(bank_rdata0)
+  );
+
+  spk_ram_sp #(
+      .WIDTH(DATA_W),
+      .DEPTH(ROWS / 2)
+  ) u_bank1 (
+      .clk  (clk),
+      .en   ((data_fire && wr_bank) || (rd_issue && rd_bank)),
+      .we   (data_fire && wr_bank),
+      .addr (data_fire && wr_bank ? wr_row_reg[ROW_AW-1:1] : rd_row_reg[ROW_AW-1:1]),
+      .wdata(wr_data),
+      .rdata(bank_rdata1)
+  );
+
+  spk_tx_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(ROWBUF_DEPTH)
+  ) u_row_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rd_pending_reg),
+      .s_ready(rowbuf_s_ready),
+      .s_data (rd_bank_reg ? bank_rdata1 : bank_rdata0),
+      .m_valid(row_valid),
+      .m_ready(row_ready),
+      .m_data (row_data),
+      .count  (rowbuf_count)
+  );
 
 endmodule

@@ -173,18 +173,11 @@ module spk_tx_stream #(
   // --------------------------------------------------------------------------
   // Queues
   // --------------------------------------------------------------------------
-  // Signals below the waiver are spare queue outputs or are observed only by
-  // the bound checker.
+  // Signals below the waiver are spare outputs of shared queue modules or are
+  // observed only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           SEQ_W-1:0] p_taken;
   wire [           SEQ_W-1:0] p_seq;
-  wire                        np_push;
-  wire                        np_cmd_ready;
-  wire                        np_row_valid;
-  wire [          DATA_W-1:0] np_row_data;
-  wire                        np_data_ready;
   wire                        cpl_push;
-  wire                        cpl_tag_report;
   wire                        rtr_data_ready;
   wire [$clog2(DESC_DEPTH):0] desc_count;
   wire [           CHK_W-1:0] out_check;
@@ -203,7 +196,6 @@ module spk_tx_stream #(
   wire [               127:0] p_hdr;
   wire                        p_h4;
   wire [                 6:0] p_len;
-  wire                        p_tag_report;
   wire                        p_bound;
   wire [        STREAM_W-1:0] p_stream;
   wire                        p_cmd_valid;
@@ -219,7 +211,6 @@ module spk_tx_stream #(
   wire [          FUNC_W-1:0] np_func;
   wire [               127:0] np_hdr;
   wire                        np_h4;
-  wire [                 6:0] np_len;
   wire                        np_tag_report;
   wire                        np_bound;
   wire [        STREAM_W-1:0] np_stream;
@@ -251,7 +242,6 @@ module spk_tx_stream #(
       .FUNC_W   (FUNC_W),
       .STREAM_W (STREAM_W),
       .SRC_N    (2),
-      .DATA_EN  (1),
       .HDR_DEPTH(HDR_DEPTH),
       .ROWS     (P_ROWS),
       .SEQ_W    (SEQ_W)
@@ -267,7 +257,6 @@ module spk_tx_stream #(
       .s_hdr       ({mx_p_tx_hdr, dma_p_tx_hdr}),
       .s_h4        ({mx_p_tx_h4, dma_p_tx_h4}),
       .s_len_dw    ({mx_p_tx_len_dw, dma_p_tx_len_dw}),
-      .s_tag_report(2'b00),
       .s_data      ({mx_p_tx_data, dma_p_tx_data}),
       .s_data_valid({mx_p_tx_data_valid, dma_p_tx_data_valid}),
       .s_data_ready({mx_p_tx_data_ready, dma_p_tx_data_ready}),
@@ -281,7 +270,6 @@ module spk_tx_stream #(
       .m_hdr       (p_hdr),
       .m_h4        (p_h4),
       .m_len       (p_len),
-      .m_tag_report(p_tag_report),
       .m_bound     (p_bound),
       .m_stream    (p_stream),
       .m_seq       (p_seq),
@@ -294,15 +282,11 @@ module spk_tx_stream #(
       .row_data    (p_row_data)
   );
 
-  spk_tx_queue #(
-      .DATA_W   (DATA_W),
+  spk_tx_np_queue #(
       .FUNC_N   (FUNC_N),
       .FUNC_W   (FUNC_W),
       .STREAM_W (STREAM_W),
-      .SRC_N    (1),
-      .DATA_EN  (0),
       .HDR_DEPTH(HDR_DEPTH),
-      .ROWS     (16),
       .SEQ_W    (SEQ_W)
   ) u_np_queue (
       .clk         (clk),
@@ -315,33 +299,20 @@ module spk_tx_stream #(
       .s_func      (dma_np_tx_func),
       .s_hdr       (dma_np_tx_hdr),
       .s_h4        (dma_np_tx_h4),
-      .s_len_dw    (11'd0),
       .s_tag_report(dma_np_tx_tag_report),
-      .s_data      ({DATA_W{1'b0}}),
-      .s_data_valid(1'b0),
-      .s_data_ready(np_data_ready),
-      .s_data_last (1'b0),
       .acc_valid   (np_acc_valid),
       .acc_func    (np_acc_func),
-      .push_valid  (np_push),
       .m_valid     (np_valid),
       .m_ready     (np_ready),
       .m_func      (np_func),
       .m_hdr       (np_hdr),
       .m_h4        (np_h4),
-      .m_len       (np_len),
       .m_tag_report(np_tag_report),
       .m_bound     (np_bound),
       .m_stream    (np_stream),
-      .m_seq       (np_seq),
-      .cmd_valid   (1'b0),
-      .cmd_ready   (np_cmd_ready),
-      .cmd_skip    (1'b0),
-      .cmd_rows    (4'd0),
-      .row_valid   (np_row_valid),
-      .row_ready   (1'b0),
-      .row_data    (np_row_data)
+      .m_seq       (np_seq)
   );
+
 
   spk_tx_queue #(
       .DATA_W   (DATA_W),
@@ -349,7 +320,6 @@ module spk_tx_stream #(
       .FUNC_W   (FUNC_W),
       .STREAM_W (STREAM_W),
       .SRC_N    (4),
-      .DATA_EN  (1),
       .HDR_DEPTH(HDR_DEPTH),
       .ROWS     (CPL_ROWS),
       .SEQ_W    (SEQ_W)
@@ -365,7 +335,6 @@ module spk_tx_stream #(
       .s_hdr       ({mx_cpl_tx_hdr, mmio_cpl_tx_hdr, rtr_cpl_tx_hdr, cfg_cpl_tx_hdr}),
       .s_h4        ({mx_cpl_tx_h4, mmio_cpl_tx_h4, rtr_cpl_tx_h4, cfg_cpl_tx_h4}),
       .s_len_dw    ({mx_cpl_tx_len_dw, mmio_cpl_tx_len_dw, 11'd0, cfg_cpl_tx_len_dw}),
-      .s_tag_report(4'b0000),
       .s_data      ({mx_cpl_tx_data, mmio_cpl_tx_data, {DATA_W{1'b0}}, cfg_cpl_tx_data}),
       .s_data_valid({mx_cpl_tx_data_valid, mmio_cpl_tx_data_valid, 1'b0, cfg_cpl_tx_data_valid}),
       .s_data_ready({mx_cpl_tx_data_ready, mmio_cpl_tx_data_ready, rtr_data_ready,
@@ -380,7 +349,6 @@ module spk_tx_stream #(
       .m_hdr       (cpl_hdr),
       .m_h4        (cpl_h4),
       .m_len       (cpl_len),
-      .m_tag_report(cpl_tag_report),
       .m_bound     (cpl_bound),
       .m_stream    (cpl_stream),
       .m_seq       (cpl_seq),
@@ -392,7 +360,6 @@ module spk_tx_stream #(
       .row_ready   (cpl_row_ready),
       .row_data    (cpl_row_data)
   );
-
 
   always @(posedge clk) begin
     if (rst) begin
@@ -421,12 +388,11 @@ module spk_tx_stream #(
       .p_valid         (p_valid),
       .p_len           (p_len),
       .np_valid        (np_valid),
-      .np_len          (np_len),
+      .np_len          (7'd0),
       .np_seq          (np_seq),
       .cpl_valid       (cpl_valid),
       .cpl_len         (cpl_len),
       .cpl_seq         (cpl_seq),
-      .p_taken         (p_taken),
       .take_ready      (take_ready),
       .take_valid      (take_valid),
       .take_class      (take_class),
@@ -463,7 +429,7 @@ module spk_tx_stream #(
         take_hdr        = p_hdr;
         take_h4         = p_h4;
         take_len        = p_len;
-        take_tag_report = p_tag_report;
+        take_tag_report = 1'b0;
         take_bound      = p_bound;
         take_stream     = p_stream;
       end

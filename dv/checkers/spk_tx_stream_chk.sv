@@ -436,7 +436,7 @@ bind spk_tx_stream spk_tx_stream_chk #(
     .tx_ctr_set_key        (tx_ctr_set_key),
     .ctr_start_wait        (u_stage.start_wait_reg),
     .p_push                (p_push),
-    .np_push               (np_push),
+    .np_push               (np_acc_valid),
     .cpl_push              (cpl_push),
     .p_hdr_ready           (u_p_queue.hdr_s_ready),
     .np_hdr_ready          (u_np_queue.hdr_s_ready),
