@@ -61,5 +61,6 @@ rtl/spk_tx_np_queue.v
 rtl/spk_tx_output.v
 rtl/spk_tx_packer.v
 rtl/spk_tx_queue.v
+rtl/spk_tx_queues.v
 rtl/spk_tx_stage.v
 rtl/spk_tx_stream.v

@@ -100,16 +100,19 @@ always @(posedge clk) begin
       $display(
           "stage b_valid %b class %0d action %0d desc %0d p_valid %b np_valid %b cpl_valid %b take_valid %b",
           dut.u_stage.b_valid_reg, dut.u_stage.b_class_reg, dut.u_stage.action,
-          dut.u_desc_fifo.count, dut.p_valid, dut.np_valid, dut.cpl_valid, dut.take_valid);
+          dut.u_desc_fifo.count, dut.u_queues.p_valid, dut.u_queues.np_valid,
+          dut.u_queues.cpl_valid, dut.take_valid);
       $display("packer cur %b beat %0d credit %0d desc_valid %b p_row %b cpl_row %b gcm_ready %b",
                dut.u_packer.cur_valid_reg, dut.u_packer.cur_beat_reg, dut.u_packer.credit_reg,
                dut.desc_valid, dut.p_row_valid, dut.cpl_row_valid, gcm_beat_ready);
       $display(
           "arb p_credit %b np_credit %b cpl_credit %b np_wait %b cpl_wait %b ph %0d/%0d pd %0d/%0d nph %0d/%0d cplh %0d/%0d cpld %0d/%0d",
-          dut.u_arbiter.p_credit, dut.u_arbiter.np_credit, dut.u_arbiter.cpl_credit,
-          dut.u_arbiter.np_wait, dut.u_arbiter.cpl_wait, dut.u_arbiter.ph_used_reg, ph_limit,
-          dut.u_arbiter.pd_used_reg, pd_limit, dut.u_arbiter.nph_used_reg, nph_limit,
-          dut.u_arbiter.cplh_used_reg, cplh_limit, dut.u_arbiter.cpld_used_reg, cpld_limit);
+          dut.u_queues.u_arbiter.p_credit, dut.u_queues.u_arbiter.np_credit,
+          dut.u_queues.u_arbiter.cpl_credit, dut.u_queues.u_arbiter.np_wait,
+          dut.u_queues.u_arbiter.cpl_wait, dut.u_queues.u_arbiter.ph_used_reg, ph_limit,
+          dut.u_queues.u_arbiter.pd_used_reg, pd_limit, dut.u_queues.u_arbiter.nph_used_reg,
+          nph_limit, dut.u_queues.u_arbiter.cplh_used_reg, cplh_limit,
+          dut.u_queues.u_arbiter.cpld_used_reg, cpld_limit);
       $fdisplay(log_fd, "END %0d %0d", cyc, errors);
       $fclose(log_fd);
       $fatal(1, "watchdog");
@@ -169,7 +172,8 @@ int cover_split_tag = 0;
 always @(posedge clk) begin
   if (!rst) begin
     if (dut.u_packer.b_go) cover_b_start++;
-    if (dut.u_p_queue.bank_clash && dut.u_p_queue.wr_busy_reg && dma_p_tx_data_valid_seen)
+    if (dut.u_queues.u_p_queue.bank_clash && dut.u_queues.u_p_queue.wr_busy_reg &&
+        dma_p_tx_data_valid_seen)
       cover_clash_p++;
     if (dut.u_stage.commit && dut.u_stage.c_valid_reg && dut.u_stage.c_key_reg == dut.u_stage.key)
       cover_ctr_bypass++;
