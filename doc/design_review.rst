@@ -392,3 +392,60 @@ cases below. Figures are layout estimates at the slow corner from
      - The decode uses sized positions, a header record function and
        per-context lane runs.
      - ``make test-rx_stream``.
+
+6 Key hazards under traffic
+===========================
+
+A reading of the key paths against section 3.4 of the specification found the
+cases below, where a key change under traffic corrupted a TLP or failed a
+healthy stream. Each top-level test is written from section 3.4 and checked
+against the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A transmit message is offered to the GCM and refused while firmware
+       reloads or zeroizes its key. The key store's wave is granted in a gap
+       behind the messages already inside the GCM, so it rewrites the rows
+       before the waiting message reads them. The message leaves under the
+       new key, or under zero rows, with a counter of the old key.
+     - high
+     - The transmit stage tells the key store the key of an offered message
+       that waits, and the store withdraws its wave request while the wave's
+       key matches. The valid bit still clears when the load or zeroization
+       starts.
+     - ``make test-key_store`` (hold_reload, hold_zeroize) and
+       ``make test-tx_stream`` (key_reload, key_zeroize) pass, and fail when
+       the store ignores the hold (``+ks_no_hold``, ``+tx_no_hold``).
+       ``make test-top-key-reload`` and ``make test-top-key-zeroize``.
+   * - 2
+     - The transmit stage took the key set at the arbiter hand-over and the
+       counter at the first offer. A TLP that waited in the stage across a
+       KEYSET left under the old set, and a reload of the old set that
+       firmware started at once then failed the stream with cause 5.
+     - high
+     - Both key sets' counters are read at the hand-over, and the key set is
+       chosen in the cycle of the first offer, with the counter. The
+       transmit checker asserts that the first offer carries the stream's
+       current set.
+     - ``make test-tx_stream`` (keyset_hold) passes, and fails on the stage
+       before the change. ``make test-top-keyset-hold``.
+   * - 3
+     - A received TLP's descriptor reads the rows when the GCM takes it, but
+       the lookup sampled the valid bit only as the first beat entered the
+       GCM. A load that finished in between passed a TLP that had read the
+       old rows, which failed its tag and its stream.
+     - high
+     - The valid bit is also sampled when the GCM takes the descriptor, and
+       queued in order until the lookup. The key counts as valid only if it
+       was valid both times.
+     - ``make test-top-rx-key-race`` and ``make test-top-rx-key-race-small``.
+       No unit test reaches the case, because the key store and the receive
+       engine meet only at the top level.
