@@ -1368,8 +1368,8 @@ module spk_top #(
       .tx_ks_gap_req   (tx_ks_gap_req),
       .tx_ks_gap_grant (tx_ks_gap_grant),
       .tx_key_valid    (tx_key_valid),
-      .tx_key_hold_valid(tx_key_hold_valid),
-      .tx_key_hold_key (tx_key_hold_key),
+      .tx_hold_valid   (tx_key_hold_valid),
+      .tx_hold_key     (tx_key_hold_key),
       .tx_ctr_set_valid(tx_ctr_set_valid),
       .tx_ctr_set_key  (tx_ctr_set_key),
       .tx_ctr_set_value(tx_ctr_set_value)

@@ -49,8 +49,8 @@ module spk_key_store_chk #(
     input logic                  tx_ks_gap_req,
     input logic                  tx_ks_gap_grant,
     input logic [(1<<KEY_W)-1:0] tx_key_valid,
-    input logic                  tx_key_hold_valid,
-    input logic [     KEY_W-1:0] tx_key_hold_key,
+    input logic                  tx_hold_valid,
+    input logic [     KEY_W-1:0] tx_hold_key,
     input logic                  tx_ctr_set_valid,
     input logic [     KEY_W-1:0] tx_ctr_set_key,
     input logic [          14:0] tx_rk_wr_en,
@@ -206,7 +206,7 @@ module spk_key_store_chk #(
   always_ff @(posedge clk) begin
     if (rst || !kw_busy) begin
       load_age <= '0;
-    end else if (!tx_key_hold_valid) begin
+    end else if (!tx_hold_valid) begin
       load_age <= load_age + 1'b1;
     end
   end
@@ -295,7 +295,7 @@ module spk_key_store_chk #(
     localparam bit READ_VALID = (d == 1);
     logic hold_now;
 
-    always_comb hold_now = (d == 1) && tx_key_hold_valid;
+    always_comb hold_now = (d == 1) && tx_hold_valid;
 
     // Keys whose rows were rewritten since they were last valid
     logic [   KEY_N-1:0] rewritten;
@@ -354,7 +354,7 @@ module spk_key_store_chk #(
     // No wave rewrites the key of a transmit message that still waits to read it
     ap_hold_no_wave :
     assert property (@(posedge clk) disable iff (rst)
-      hold_now && h_wr_en[d] |-> h_wr_key[d] != tx_key_hold_key);
+      hold_now && h_wr_en[d] |-> h_wr_key[d] != tx_hold_key);
 
     ap_grant_wait :
     assert property (@(posedge clk) disable iff (rst)
@@ -451,7 +451,7 @@ module spk_key_store_chk #(
     // A transmit message that waits on a key whose load or zeroization started
     cp_hold_invalid :
     cover property (@(posedge clk) disable iff (rst)
-      hold_now && !key_valid[d][tx_key_hold_key]);
+      hold_now && !key_valid[d][tx_hold_key]);
   end
 
 endmodule

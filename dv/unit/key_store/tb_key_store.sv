@@ -111,8 +111,8 @@ module tb_key_store;
       .tx_ks_gap_req   (gap_req[1]),
       .tx_ks_gap_grant (gap_grant[1]),
       .tx_key_valid    (key_valid[1]),
-      .tx_key_hold_valid(hold_valid && !no_hold),
-      .tx_key_hold_key (hold_key),
+      .tx_hold_valid   (hold_valid && !no_hold),
+      .tx_hold_key     (hold_key),
       .tx_ctr_set_valid(ctr_set_valid[1]),
       .tx_ctr_set_key  (ctr_set_key[1]),
       .tx_ctr_set_value(ctr_set_value[1])
