@@ -269,7 +269,10 @@ module spk_rx_stream_lookup_chk (
     input wire rst,
     input wire park_valid_reg,
     input wire inc_wr,
-    input wire lk_fire
+    input wire lk_fire,
+    input wire msg_fire,
+    input wire [3:0] taken_push_reg,
+    input wire [3:0] taken_pop_reg
 );
 
   // a parked increment holds the next lookup, so at most one write waits
@@ -277,6 +280,14 @@ module spk_rx_stream_lookup_chk (
   assert property (@(posedge clk) disable iff (rst) park_valid_reg |-> !lk_fire);
   a_park_single :
   assert property (@(posedge clk) disable iff (rst) park_valid_reg |-> !inc_wr);
+
+  // every lookup finds the valid bit sampled with its descriptor, and the
+  // queue of sampled bits never wraps
+  a_taken_queued :
+  assert property (@(posedge clk) disable iff (rst) lk_fire |-> taken_push_reg != taken_pop_reg);
+  a_taken_room :
+  assert property (@(posedge clk) disable iff (rst) msg_fire && !lk_fire |->
+                   taken_push_reg + 4'd1 != taken_pop_reg);
 
 endmodule
 
@@ -423,7 +434,10 @@ bind spk_rx_stream_lookup spk_rx_stream_lookup_chk u_spk_rx_stream_lookup_chk (
     .rst           (rst),
     .park_valid_reg(park_valid_reg),
     .inc_wr        (inc_wr),
-    .lk_fire       (lk_fire)
+    .lk_fire       (lk_fire),
+    .msg_fire      (msg_fire),
+    .taken_push_reg(taken_push_reg),
+    .taken_pop_reg (taken_pop_reg)
 );
 
 bind spk_rx_stream_in spk_rx_stream_in_chk u_spk_rx_stream_in_chk (
