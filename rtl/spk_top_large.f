@@ -62,8 +62,10 @@ rtl/spk_tdi_cmd.v
 rtl/spk_top.v
 rtl/spk_tx_arbiter.v
 rtl/spk_tx_fifo.v
+rtl/spk_tx_np_queue.v
 rtl/spk_tx_output.v
 rtl/spk_tx_packer.v
 rtl/spk_tx_queue.v
+rtl/spk_tx_queues.v
 rtl/spk_tx_stage.v
 rtl/spk_tx_stream.v
