@@ -1320,15 +1320,32 @@ bytes. A Successful Completion that names an outstanding tag of its function
 with the expected protection, byte count and lower address, but leaves bytes
 to follow and does not end on a 64-byte boundary, breaks that rule. It is
 dropped and logged as an unexpected completion, and its read fails at once.
+Its bytes count as arrived.
 
 An accepted completion claims its rows. Its data is written into the slot,
 and the rows become valid when its tag verifies. A completion whose tag fails
-releases its claim and fails its read. A completion with a status other than
-Successful Completion, or a poisoned one, fails its read. A reserved status
-is handled as UR. A completion with Configuration Request Retry Status (CRS)
-is an unexpected completion, because CRS answers only configuration requests
-and this block sends none. When it names an outstanding tag of its function
-it still fails that read.
+fails its read, and its bytes count as arrived. A poisoned completion fails
+its read, and its bytes count as arrived when its byte count and lower
+address agree with the bytes the tag expected. A completion with a status
+other than Successful Completion fails its read and ends it, because no
+completion follows such a status. A reserved status is handled as UR. A
+completion with Configuration Request Retry Status (CRS) is an unexpected
+completion, because CRS answers only configuration requests and this block
+sends none. When it names an outstanding tag of its function it still fails
+and ends that read.
+
+A tag retires when every byte of its read has arrived and its R beats have
+left on ``s_dma``. A read that has failed keeps its tag on the same terms.
+The completions that arrive for it after the failure are dropped without
+logging. Each of them whose byte count and lower address agree with the bytes
+the tag still expects counts toward the retirement, whatever its length and
+wherever it ends, and the others do not count. The tag therefore retires as
+soon as its last expected byte has arrived, or its last R beat has left when
+that is later. A read ended by a status other than Successful
+Completion expects no more bytes and retires once its R beats have left. When
+the completion timeout expires before the last expected byte arrives, the
+tag is orphaned and held as after any timeout. A failed read ends on AXI with
+SLVERR and zero data, whenever its tag retires.
 
 The completions of a function in ERROR or fenced, and completions for a tag
 orphaned by a fence, are dropped without logging, and their bytes count
