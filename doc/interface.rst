@@ -347,7 +347,10 @@ other.
 
 The R beats of one MRd are released only when all completions of that MRd
 have arrived and verified. Within one ID the R beats follow AXI order, and
-between IDs the order is free. The beats of an MRd carry SLVERR with zero
+between IDs the order is free. The first row of the oldest waiting MRd of
+each ID is copied aside as it is written, so its first R beat can leave in the
+cycle after the last verdict (section 12.1). The second beat then follows two
+cycles later, and the rest one per cycle. The beats of an MRd carry SLVERR with zero
 data when the MRd failed, which happens on a completion with a status other
 than Successful Completion, a poisoned completion, a tag failure of one of
 its completions, a completion timeout, or a fence of its function (section
@@ -1341,10 +1344,10 @@ logging. Each of them whose byte count and lower address agree with the bytes
 the tag still expects counts toward the retirement, whatever its length and
 wherever it ends, and the others do not count. The tag therefore retires as
 soon as its last expected byte has arrived, or its last R beat has left when
-that is later. A read ended by a status other than Successful
-Completion expects no more bytes and retires once its R beats have left. When
-the completion timeout expires before the last expected byte arrives, the
-tag is orphaned and held as after any timeout. A failed read ends on AXI with
+that is later. A read ended by a status other than Successful Completion
+expects no more bytes and retires once its R beats have left. When the
+completion timeout expires before the last expected byte arrives, the tag is
+orphaned and held as after any timeout. A failed read ends on AXI with
 SLVERR and zero data, whenever its tag retires.
 
 The completions of a function in ERROR or fenced, and completions for a tag
@@ -1749,6 +1752,32 @@ The receive release ends at the first AW, AR, or R beat of completion data.
 The latencies are measured with the path idle, no backpressure and credits
 available, on the shortest stream TLP. The credits advertised and the buffer
 sizes are given in section 2.4.
+
+The DMA unit releases a completed read in the stages below, counted from the
+cycle V in which the verdict of its last completion reaches it. Row 0 of the
+oldest waiting read of each AXI ID is held in a stage RAM of one row per ID.
+It is copied from the completion buffer write that brings it, or read from
+the buffer in an idle read cycle when the read becomes the oldest of its ID
+after that write.
+
+.. table:: DMA release stages
+
+   ===========  ==========  ===================================================
+   Step         Cycle       Action
+   ===========  ==========  ===================================================
+   Verdict      V           The verdict completes the read, the stage RAM is
+                            read and the beat enters the R FIFO
+   First beat   V + 1       ``s_dma_rvalid`` with row 0 from the stage RAM
+   Row 1        V + 1       Completion buffer read of the second row
+   Second beat  V + 3       Then one beat per cycle
+   ===========  ==========  ===================================================
+
+This path is taken when row 0 was staged in V or earlier, the R FIFO is empty
+and no other read is being released. A read that has failed, whose function
+is fenced, or that waits for earlier posted writes (section 10.1) does not
+take it. Such a read, and any read on a busy path, waits for the release
+pick. It shows ready in V + 1, reads row 0 from the buffer in V + 2, and its
+first beat leaves in V + 4 at the earliest.
 
 12.2 Performance targets
 ------------------------
