@@ -289,6 +289,8 @@ module spk_dma #(
   wire [       TAG_N-1:0] tag_last;
   wire                    rel_done_valid;
   wire [       TAG_W-1:0] rel_done_tag;
+  wire                    verdict_ready_valid;
+  wire [       TAG_W-1:0] verdict_ready_tag;
   wire                    retire_valid;
   // verilator lint_off UNUSEDSIGNAL
   // The retiring tag number is observed by the bound checker only.
@@ -351,6 +353,8 @@ module spk_dma #(
       .tag_beats         (tag_beats),
       .tag_func          (tag_func),
       .tag_last          (tag_last),
+      .verdict_ready_valid(verdict_ready_valid),
+      .verdict_ready_tag (verdict_ready_tag),
       .rel_done_valid    (rel_done_valid),
       .rel_done_tag      (rel_done_tag),
       .retire_valid      (retire_valid),
@@ -411,12 +415,17 @@ module spk_dma #(
       .tag_func      (tag_func),
       .tag_last      (tag_last),
       .if_fence      (if_fence),
+      .verdict_ready_valid(verdict_ready_valid),
+      .verdict_ready_tag(verdict_ready_tag),
       .rel_done_valid(rel_done_valid),
       .rel_done_tag  (rel_done_tag),
       .rd_req        (rd_req),
       .rd_row        (rd_row),
       .rd_grant      (rd_grant),
       .rd_data       (rd_data),
+      .wr_valid      (cb_wr_valid),
+      .wr_row        (cb_wr_row),
+      .wr_data       (cb_wr_data),
       .s_dma_rid     (s_dma_rid),
       .s_dma_rdata   (s_dma_rdata),
       .s_dma_rresp   (s_dma_rresp),

@@ -72,6 +72,8 @@ module spk_dma_tags #(
     output wire [     TAG_N*9-1:0] tag_beats,
     output wire [TAG_N*FUNC_W-1:0] tag_func,
     output wire [       TAG_N-1:0] tag_last,
+    output wire                    verdict_ready_valid,
+    output wire [       TAG_W-1:0] verdict_ready_tag,
     input  wire                    rel_done_valid,
     input  wire [       TAG_W-1:0] rel_done_tag,
 
@@ -93,6 +95,8 @@ module spk_dma_tags #(
   localparam SLOT_ROWS = 512 / BYTES;
   localparam SLOT_W = $clog2(SLOT_ROWS);
   localparam CNT_W = SLOT_W + 1;
+  localparam LEFT_W = 8;
+  localparam DW_SHIFT = ROW_SHIFT - 2;
   localparam CLAIM_W = $clog2(CLAIM_N);
   localparam EPOCH_W = $clog2(EPOCH_N);
 
@@ -118,9 +122,9 @@ module spk_dma_tags #(
   reg     [STREAM_W-1:0] prot_stream_reg                                    [0:TAG_N-1];
   reg     [         6:0] laddr_reg                                          [0:TAG_N-1];
   reg     [         8:0] beats_reg                                          [0:TAG_N-1];
-  reg     [   CNT_W-1:0] left_reg                                           [0:TAG_N-1];
+  reg     [  LEFT_W-1:0] left_reg                                           [0:TAG_N-1];
   reg                    last_reg                                           [0:TAG_N-1];
-  reg     [   CNT_W-1:0] claimed_reg                                        [0:TAG_N-1];
+  reg     [  SLOT_W-1:0] claimed_reg                                        [0:TAG_N-1];
   reg     [   CNT_W-1:0] pending_reg                                        [0:TAG_N-1];
   reg                    failed_reg                                         [0:TAG_N-1];
   reg                    closed_reg                                         [0:TAG_N-1];
@@ -151,20 +155,17 @@ module spk_dma_tags #(
   // claim, because a completion hits only where the previous one ended. A
   // completion for a tag whose MRd still waits in the transmit queue is
   // unexpected, because the tag could otherwise fail and retire early. The
-  // rows left and the next lower address are kept per tag, so no adder
+  // DWs left and the next lower address are kept per tag, so no adder
   // follows the table read.
   wire [1:0] lk_state = state_reg[cl_tag];
   wire lk_open = (lk_state == ST_LIVE) && sent_reg[cl_tag] && !closed_reg[cl_tag];
   wire lk_func_ok = (func_reg[cl_tag] == cl_func);
   wire          lk_prot_ok = (prot_valid_reg[cl_tag] == cl_stream_valid) &&
       (!cl_stream_valid || (prot_stream_reg[cl_tag] == cl_stream));
-  wire [CNT_W-1:0] lk_claimed = claimed_reg[cl_tag];
-  wire [CNT_W-1:0] lk_rows_left = left_reg[cl_tag];
-  wire [12:0] lk_bytes_left = {{(13 - CNT_W - ROW_SHIFT) {1'b0}}, lk_rows_left, {ROW_SHIFT{1'b0}}};
+  wire [SLOT_W-1:0] lk_claimed = claimed_reg[cl_tag];
+  wire [12:0] lk_bytes_left = {{(11 - LEFT_W) {1'b0}}, left_reg[cl_tag], 2'b00};
   wire [12:0] lk_cpl_bytes = {cl_len_dw, 2'b00};
   wire [6:0] lk_laddr = laddr_reg[cl_tag];
-  wire          lk_len_ok = (cl_len_dw != 11'd0) && (cl_len_dw[ROW_SHIFT-3:0] == 0) &&
-      (lk_cpl_bytes <= lk_bytes_left);
   wire lk_bcnt_ok = ({1'b0, cl_bcnt} == lk_bytes_left);
   wire lk_match = cl_valid && lk_open && lk_func_ok && lk_prot_ok;
   wire lk_sc = (cl_status == `SPK_CPL_SC);
@@ -173,23 +174,31 @@ module spk_dma_tags #(
   // room check counts that hit as well.
   wire claim_room = (claim_count_reg != CLAIM_N) &&
       !(cl_hit && (claim_count_reg == CLAIM_N - 1));
+
+  // bytes where the tag expects them
+  wire lk_next = lk_match && lk_sc && lk_bcnt_ok && (cl_laddr == lk_laddr) &&
+      (cl_len_dw != 11'd0) && (lk_cpl_bytes <= lk_bytes_left);
+
   // A completion that leaves bytes to follow must end on a 64-byte boundary,
-  // the read completion boundary of the root port. One that starts where the
-  // tag expects and breaks the rule fails its read at once and claims nothing.
+  // the read completion boundary of the root port. One that breaks the rule
+  // fails its read at once and claims nothing, and its bytes still count.
   wire [5:0] lk_end = cl_laddr[5:0] + {cl_len_dw[3:0], 2'b00};
-  wire lk_split_bad = lk_match && lk_sc && lk_bcnt_ok && (cl_laddr == lk_laddr) &&
-      (cl_len_dw != 11'd0) && (lk_cpl_bytes < lk_bytes_left) && (lk_end != 6'd0);
+  wire lk_split_bad = lk_next && (lk_cpl_bytes < lk_bytes_left) && (lk_end != 6'd0);
+
   // A completion for a failed read, or one of a fenced function, takes no
-  // rows. Its bytes are counted off at once, so an orphaned tag retires when
-  // the rest of its read has arrived.
+  // rows. Its bytes are counted off at once, whatever its length, so the tag
+  // retires when the rest of its read has arrived.
   wire lk_orphan = failed_reg[cl_tag] || if_fence[cl_func];
-  wire lk_fits = lk_match && lk_sc && !cl_poisoned && lk_len_ok && lk_bcnt_ok &&
-      (cl_laddr == lk_laddr) && !lk_split_bad;
-  wire lk_count = lk_fits && lk_orphan;
+  wire lk_whole_rows = (cl_len_dw[DW_SHIFT-1:0] == 0);
+  wire lk_fits = lk_next && !cl_poisoned && lk_whole_rows && !lk_split_bad;
+  wire lk_count = lk_next && (lk_orphan || cl_poisoned || lk_split_bad);
   wire lk_claim = lk_fits && !lk_orphan && claim_room;
   wire lk_error = lk_match && (!lk_sc || cl_poisoned || lk_split_bad);
-  wire [CNT_W-1:0] lk_rows = cl_len_dw[ROW_SHIFT-2+CNT_W-1:ROW_SHIFT-2];
-  wire [6:0] lk_step = {lk_rows[6-ROW_SHIFT:0], {ROW_SHIFT{1'b0}}};
+  // no completion follows an error status
+  wire lk_end_read = lk_match && !lk_sc;
+  wire [CNT_W-1:0] lk_rows = cl_len_dw[DW_SHIFT+CNT_W-1:DW_SHIFT];
+  wire [LEFT_W-1:0] lk_dws = cl_len_dw[LEFT_W-1:0];
+  wire [6:0] lk_step = {cl_len_dw[4:0], 2'b00};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -202,52 +211,22 @@ module spk_dma_tags #(
       cl_hit   <= lk_claim;
       cl_match <= lk_match;
       cl_quiet <= lk_match && lk_orphan;
-      cl_row  <= {cl_tag, lk_claimed[SLOT_W-1:0]};
+      cl_row  <= {cl_tag, lk_claimed};
       cl_rows <= lk_rows;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Claim FIFO
+  // Claims awaiting their verdicts
   // --------------------------------------------------------------------------
-  // Verdicts arrive in completion order, so the oldest claim names the rows
-  // that a failing completion gives back.
-  reg [CNT_W-1:0] claim_end_reg[0:CLAIM_N-1];
-  reg [CNT_W-1:0] claim_rows_reg[0:CLAIM_N-1];
-  reg [CLAIM_W-1:0] claim_wr_reg;
-  reg [CLAIM_W-1:0] claim_rd_reg;
-
   wire [TAG_W-1:0] vd_tag = cv_tag;
-  wire [CNT_W-1:0] vd_end = claim_end_reg[claim_rd_reg];
-  wire [CNT_W-1:0] vd_rows = claim_rows_reg[claim_rd_reg];
-  wire [6:0] vd_step = {vd_rows[6-ROW_SHIFT:0], {ROW_SHIFT{1'b0}}};
 
   always @(posedge clk) begin
-    if (rst) begin
-      claim_wr_reg    <= {CLAIM_W{1'b0}};
-      claim_rd_reg    <= {CLAIM_W{1'b0}};
-      claim_count_reg <= {(CLAIM_W + 1) {1'b0}};
-      for (t = 0; t < CLAIM_N; t = t + 1) begin
-        claim_end_reg[t]   <= {CNT_W{1'b0}};
-        claim_rows_reg[t]  <= {CNT_W{1'b0}};
-      end
-    end else if (link_reset) begin
-      claim_wr_reg    <= {CLAIM_W{1'b0}};
-      claim_rd_reg    <= {CLAIM_W{1'b0}};
+    if (rst || link_reset) begin
       claim_count_reg <= {(CLAIM_W + 1) {1'b0}};
     end else begin
-      if (lk_claim) begin
-        claim_wr_reg <= claim_wr_reg + 1'b1;
-      end
-      if (cv_valid) begin
-        claim_rd_reg <= claim_rd_reg + 1'b1;
-      end
       claim_count_reg <= claim_count_reg + {{CLAIM_W{1'b0}}, cl_hit} -
           {{CLAIM_W{1'b0}}, cv_valid};
-    end
-    if (!rst && lk_claim) begin
-      claim_end_reg[claim_wr_reg]   <= lk_claimed + lk_rows;
-      claim_rows_reg[claim_wr_reg]  <= lk_rows;
     end
   end
 
@@ -388,7 +367,7 @@ module spk_dma_tags #(
       free_other[t] = free_vec[t] && !(free_valid_reg && (free_tag_reg == t[TAG_W-1:0]));
       retire_req[t] = released_reg[t] && sent_reg[t] && (pending_reg[t] == {CNT_W{1'b0}}) &&
           !ev_counted[t] && !(retire_valid_reg && (retire_tag_reg == t[TAG_W-1:0])) &&
-          (((state_reg[t] == ST_LIVE) && (closed_reg[t] || (left_reg[t] == {CNT_W{1'b0}}))) ||
+          (((state_reg[t] == ST_LIVE) && (closed_reg[t] || (left_reg[t] == {LEFT_W{1'b0}}))) ||
            ((state_reg[t] == ST_ORPH) && (age_reg[t] >= AGE_ORPHAN) && !timeout_log_reg[t]));
     end
   end
@@ -433,7 +412,6 @@ module spk_dma_tags #(
   reg [TAG_N-1:0] ev_count;
   reg [TAG_N-1:0] ev_error;
   reg [TAG_N-1:0] ev_verdict;
-  reg [TAG_N-1:0] ev_rollback;
   reg [TAG_N-1:0] ev_fail;
   reg [TAG_N-1:0] ev_close;
   reg [TAG_N-1:0] ev_release;
@@ -446,33 +424,38 @@ module spk_dma_tags #(
   reg [TAG_N-1:0] waiting;
   reg [TAG_N-1:0] ev_link;
 
+  // The hit is decoded on its own, because the release reads it through the
+  // ready view and feeds the release event back.
+  always @(*) begin
+    for (t = 0; t < TAG_N; t = t + 1) begin
+      ev_counted[t] = cl_hit && (cl_row[TAG_W+SLOT_W-1:SLOT_W] == t[TAG_W-1:0]);
+    end
+  end
+
   // events decoded per tag
   always @(*) begin
     for (t = 0; t < TAG_N; t = t + 1) begin
       ev_alloc[t] = alloc_valid && (alloc_tag == t[TAG_W-1:0]);
       ev_claim[t] = lk_claim && (cl_tag == t[TAG_W-1:0]);
       ev_count[t] = lk_count && (cl_tag == t[TAG_W-1:0]);
-      ev_counted[t] = cl_hit && (cl_row[TAG_W+SLOT_W-1:SLOT_W] == t[TAG_W-1:0]);
       ev_error[t] = lk_error && (cl_tag == t[TAG_W-1:0]);
       ev_verdict[t] = cv_valid && (vd_tag == t[TAG_W-1:0]);
-      ev_rollback[t] = ev_verdict[t] && cv_fail && !ev_claim[t] &&
-          (vd_end == claimed_reg[t]);
       ev_release[t] = rel_done_valid && (rel_done_tag == t[TAG_W-1:0]);
       ev_sent[t] = sent_valid && (sent_tag == t[TAG_W-1:0]);
       ev_retire[t] = retire_valid_reg && (retire_tag_reg == t[TAG_W-1:0]);
       ev_ordered[t] = epoch_pop && order_wait_reg[t] && (order_epoch_reg[t] == epoch_head_reg);
       waiting[t] = (state_reg[t] == ST_LIVE) && sent_reg[t] && !closed_reg[t] &&
-          (left_reg[t] != {CNT_W{1'b0}});
+          (left_reg[t] != {LEFT_W{1'b0}});
       ev_timeout[t] = tick && waiting[t] && (age_reg[t] == AGE_TIMEOUT) && !link_reset;
       ev_age[t] = tick && (waiting[t] || ((state_reg[t] == ST_ORPH) && (age_reg[t] < AGE_ORPHAN)));
       // A drop report for a tag whose MRd is still queued here belongs to an
       // earlier use of the tag that timed out, so it is ignored.
       ev_drop[t] = txr_tag_drop_valid && (txr_tag_drop_tag == t[TAG_W-1:0]) && sent_reg[t];
-      ev_close[t] = ev_error[t] || ev_drop[t];
+      ev_close[t] = (lk_end_read && (cl_tag == t[TAG_W-1:0])) || ev_drop[t];
       // A link reset ends every outstanding read with SLVERR. No completion
       // can follow it, so the tag retires once its read is released.
       ev_link[t] = link_reset && (state_reg[t] != ST_FREE) && !ev_alloc[t];
-      ev_fail[t] = ev_close[t] || (sweep_fail && (sweep_reg == t[TAG_W-1:0])) ||
+      ev_fail[t] = ev_error[t] || ev_close[t] || (sweep_fail && (sweep_reg == t[TAG_W-1:0])) ||
           (ev_verdict[t] && cv_fail) || ev_timeout[t];
     end
   end
@@ -503,25 +486,22 @@ module spk_dma_tags #(
         last_reg[t]        <= alloc_last;
       end
 
+      // A failing verdict gives nothing back, because the bytes of its
+      // completion have arrived and no completion will bring them again.
       if (rst) begin
-        claimed_reg[t] <= {CNT_W{1'b0}};
-        left_reg[t]    <= {CNT_W{1'b0}};
+        claimed_reg[t] <= {SLOT_W{1'b0}};
+        left_reg[t]    <= {LEFT_W{1'b0}};
         laddr_reg[t]   <= 7'd0;
       end else if (ev_alloc[t]) begin
-        claimed_reg[t] <= {CNT_W{1'b0}};
-        left_reg[t]    <= alloc_beats[CNT_W-1:0];
+        claimed_reg[t] <= {SLOT_W{1'b0}};
+        left_reg[t]    <= {alloc_beats[LEFT_W-DW_SHIFT-1:0], {DW_SHIFT{1'b0}}};
         laddr_reg[t]   <= alloc_addr;
-      end else if (ev_claim[t]) begin
-        claimed_reg[t] <= claimed_reg[t] + lk_rows;
-        left_reg[t]    <= left_reg[t] - lk_rows;
-        laddr_reg[t]   <= laddr_reg[t] + lk_step;
-      end else if (ev_rollback[t]) begin
-        claimed_reg[t] <= claimed_reg[t] - vd_rows;
-        left_reg[t]    <= left_reg[t] + vd_rows;
-        laddr_reg[t]   <= laddr_reg[t] - vd_step;
-      end else if (ev_count[t]) begin
-        left_reg[t]  <= left_reg[t] - lk_rows;
+      end else if (ev_claim[t] || ev_count[t]) begin
+        left_reg[t]  <= left_reg[t] - lk_dws;
         laddr_reg[t] <= laddr_reg[t] + lk_step;
+        if (ev_claim[t]) begin
+          claimed_reg[t] <= claimed_reg[t] + lk_rows[SLOT_W-1:0];
+        end
       end
 
       // A claim is counted one cycle after its lookup, from the registered
@@ -600,11 +580,25 @@ module spk_dma_tags #(
   // --------------------------------------------------------------------------
   // Release side view
   // --------------------------------------------------------------------------
+  // the events of the update that can meet a verdict, decoded for its tag only
+  wire verdict_counted = cl_hit && (cl_row[TAG_W+SLOT_W-1:SLOT_W] == vd_tag);
+  wire verdict_fail = ((lk_error || lk_end_read) && (cl_tag == vd_tag)) ||
+      (txr_tag_drop_valid && (txr_tag_drop_tag == vd_tag)) || (sweep_fail && (sweep_reg == vd_tag));
+
+  // The last verdict of a complete read is announced in its own cycle, so the
+  // release can send the first beat before the tag shows ready.
+  assign verdict_ready_valid = cv_ok && !vd_wait && (state_reg[vd_tag] == ST_LIVE) &&
+      !failed_reg[vd_tag] && !released_reg[vd_tag] && !order_wait_reg[vd_tag] &&
+      (left_reg[vd_tag] == {LEFT_W{1'b0}}) && (pending_reg[vd_tag] == {{(CNT_W - 1) {1'b0}}, 1'b1}) &&
+      !verdict_counted && !verdict_fail;
+  assign verdict_ready_tag = vd_tag;
+
+
   genvar g;
   generate
     for (g = 0; g < TAG_N; g = g + 1) begin : g_view
       assign tag_ready[g] = (state_reg[g] != ST_FREE) && !released_reg[g] &&
-          (failed_reg[g] || ((left_reg[g] == {CNT_W{1'b0}}) &&
+          (failed_reg[g] || ((left_reg[g] == {LEFT_W{1'b0}}) &&
                              (pending_reg[g] == {CNT_W{1'b0}}) && !ev_counted[g] &&
                              !order_wait_reg[g]));
       assign tag_failed[g] = failed_reg[g];

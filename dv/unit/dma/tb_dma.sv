@@ -50,6 +50,7 @@ module tb_dma;
   localparam M_HOLD = 6;
   localparam M_SPLIT = 7;
   localparam M_POISON = 8;
+  localparam M_FAIL_LAST = 9;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT signals
@@ -796,6 +797,10 @@ module tb_dma;
           M_UR: mark_range(r.addr, r.bytes, K_ERR);
           M_SPLIT: mark_range(r.addr, r.bytes, K_ERR);
           M_POISON: mark_range(r.addr, r.bytes, K_ERR);
+          M_FAIL_LAST: begin
+            mark_range(r.addr, r.bytes, K_ERR);
+            fail_last_bytes += r.bytes;
+          end
           default: ;
         endcase
         if (r.mode != M_DROP && r.mode != M_WITHHOLD && r.mode != M_HOLD)
@@ -882,6 +887,9 @@ module tb_dma;
   int poison_bytes = 0;
   int split_bytes = 0;
   int forge_expect[$];
+  int last_cpl_cycle[int];
+  bit verdict_after_rows = 0;
+  int fail_last_bytes = 0;
 
   // lookups for a tag whose MRd has not left yet
   typedef struct {
@@ -909,7 +917,8 @@ module tb_dma;
     l.bytes = n;
     // a fenced function's completions are counted without a claim
     l.expect_hit = if_fence[r.func] ? 0 : r.failed ? 2 : 1;
-    l.fail = (r.mode == M_FAIL3) && (r.ncpl == 2);
+    l.fail = ((r.mode == M_FAIL3) && (r.ncpl == 2)) ||
+        ((r.mode == M_FAIL_LAST) && (off + n == r.bytes));
     l.poisoned = 0;
     l.garbage = l.fail;
     l.pseq = p_rx_seq;
@@ -951,7 +960,8 @@ module tb_dma;
         lookups++;
         if (cl_hit) hits++;
         if (l.poisoned && !cl_match) error("poisoned completion did not match its tag");
-        if (l.ri >= 0 && l.expect_hit == 1 && (!cl_match || cl_quiet))
+        if (l.ri >= 0 && l.expect_hit == 1 && (!cl_match || cl_quiet) &&
+            !if_fence[req[l.ri].func])
           error("match and quiet flags of a hit");
         if (l.expect_hit == 0 && cl_hit)
           error($sformatf("lookup hit, expected none (req %0d)", l.ri));
@@ -979,7 +989,7 @@ module tb_dma;
           v.last = (l.offset + l.bytes == r.bytes);
           v.wr_seq = wr_seq;
           v.not_before = cycle + $urandom_range(0, 2);
-          v.early = $urandom_range(0, 1);
+          v.early = verdict_after_rows ? 0 : $urandom_range(0, 1);
           vd_q.push_back(v);
         end
       end
@@ -1060,24 +1070,28 @@ module tb_dma;
           now.expect_hit = 0;
           now.bytes = r.bytes - r.offset;
         end
-        // the first completion ends 32 bytes into a 64-byte block and the rest
-        // never follows
-        // a poisoned first completion fails the read, and the rest never follows
-        if (r.mode == M_POISON) begin
+        // A poisoned first completion fails the read, and the rest follows
+        // and retires the tag.
+        if (r.mode == M_POISON && r.ncpl == 0) begin
           cl_poisoned <= 1'b1;
           now.expect_hit = 0;
           now.poisoned = 1;
-          now.bytes = r.bytes - r.offset;
           poison_n++;
           poison_bytes = r.bytes;
+          req[ri].failed = 1;
         end
-        if (r.mode == M_SPLIT) begin
-          cl_len_dw <= ((r.addr + r.offset) % 64 == 0) ? 11'd8 : 11'd16;
+        // The first completion ends 32 bytes into a 64-byte block, and the
+        // rest follows on the boundary.
+        if (r.mode == M_SPLIT && r.ncpl == 0) begin
+          automatic int cut = ((r.addr + r.offset) % 64 == 0) ? 32 : 64;
+          cl_len_dw <= 11'(cut / 4);
           now.expect_hit = 0;
-          now.bytes = r.bytes - r.offset;
+          now.bytes = cut;
           split_cycle = cycle;
           split_bytes = r.bytes;
+          req[ri].failed = 1;
         end
+        if (req[ri].failed || now.fail) last_cpl_cycle[ri] = cycle;
         if (r.mode == M_FORGE && r.ncpl == 1) begin
           forge_expect.push_back(ri);
           forge_expect.push_back(0);
@@ -1324,16 +1338,20 @@ module tb_dma;
     end_case();
 
     // ------------------------------------------------------------------
+    // Verdicts follow the rows of their completion, as on a stream, and each
+    // read is released on an idle path.
     begin_case("release_latency");
     measure = 1;
+    verdict_after_rows = 1;
     for (int i = 0; i < 16; i++) begin
       add_read(i % 16, 2, 1, 0, 0);
       wait_idle(2000);
     end
     measure = 0;
+    verdict_after_rows = 0;
     $display("release latency cv_ok to first R valid: min %0d max %0d cycles over %0d reads",
              latency_min, latency_max, latency_n);
-    if (latency_n != 16 || latency_max > 4) error("release latency above 4 cycles");
+    if (latency_n != 16 || latency_max > 1) error("first R beat later than the cycle after the verdict");
     end_case();
 
     // ------------------------------------------------------------------
@@ -1462,6 +1480,8 @@ module tb_dma;
       if (split_cycle < 0) error("split completion not sent");
       else if (cycle - split_cycle > 200) error("read not failed at once after a split completion");
       wait_idle(5000);
+      // the rest of the split read retires its tag, well before a timeout
+      if (cycle - split_cycle > CPL_TIMEOUT / 2) error("split read held its tag to the timeout");
       if (r_slverr - e0 != split_bytes / BYTES) error("only the split read ends with SLVERR");
       if (retired - r0 != allocated - a0) error("tags not retired once each");
     end
@@ -1473,15 +1493,53 @@ module tb_dma;
     begin
       automatic int e0 = r_slverr;
       automatic int p0 = poison_n;
+      automatic int c0 = cycle;
       mode_plan.push_back(M_POISON);
       add_read(3, 6, 2, 0, 0);
       add_read(3, 6, 2, 0, 0);
       wait_idle(5000);
+      if (cycle - c0 > CPL_TIMEOUT / 2) error("poisoned read held its tag to the timeout");
       if (poison_n - p0 != 1) error("poisoned completion not sent");
       // the burst may take two MRds, and only the poisoned one fails
       if (r_slverr - e0 != poison_bytes / BYTES) begin
         error($sformatf("%0d SLVERR beats, expected %0d", r_slverr - e0, poison_bytes / BYTES));
       end
+    end
+    end_case();
+
+    // ------------------------------------------------------------------
+    // The last completion of each read fails its verdict, as a completion
+    // sent as a discard TLP does under a fence. Every byte has arrived, so the
+    // function is idle soon after its R beats, without waiting for a timeout.
+    begin_case("failed_last_verdict_retires");
+    defaults();
+    begin
+      automatic int e0 = r_slverr;
+      automatic int r0 = retired;
+      automatic int a0 = allocated;
+      automatic int waited = 0;
+      automatic int ri0 = next_req;
+      automatic int last = 0;
+      fail_last_bytes = 0;
+      for (int i = 0; i < 4; i++) begin
+        mode_plan.push_back(M_FAIL_LAST);
+        add_read(4 + i, 5, 2, 0, 0);
+      end
+      while ((reads_open != 0 || dma_busy[5]) && waited < CPL_TIMEOUT * 2) begin
+        @(posedge clk);
+        waited++;
+      end
+      for (int i = ri0; i < next_req; i++) begin
+        if (last_cpl_cycle.exists(i) && last_cpl_cycle[i] > last) last = last_cpl_cycle[i];
+      end
+      $display("function 5 idle %0d cycles after the last failed completion", cycle - last);
+      if (dma_busy[5] || cycle - last > 100) error("failed reads held their tags past their last completion");
+      // a burst may take two MRds, and only those that drew the mode fail
+      if (r_slverr - e0 != fail_last_bytes / BYTES) begin
+        error($sformatf("%0d SLVERR beats, expected %0d", r_slverr - e0, fail_last_bytes / BYTES));
+      end
+      if (retired - r0 != allocated - a0) error("tags not retired once each");
+      wait_idle(5000);
     end
     end_case();
 
@@ -1695,7 +1753,7 @@ module tb_dma;
     // ------------------------------------------------------------------
     begin_case("timeout_events");
     // Only the two withheld reads of function 4 log a timeout. The reads that
-    // failed a tag check time out later without a second error.
+    // failed a tag check retire when their last completion arrives.
     if (timeout_evt_total != 2 || timeouts_of(4) != 2) begin
       error($sformatf("%0d timeout events, %0d of function 4, expected 2", timeout_evt_total,
                       timeouts_of(4)));

@@ -16,6 +16,7 @@ DMA_RTL    := $(RTL_DIR)/spk_dma.v \
               $(RTL_DIR)/spk_dma_tags.v \
               $(RTL_DIR)/spk_dma_rel.v \
               $(RTL_DIR)/spk_dma_cpl_buf.v \
+              $(RTL_DIR)/spk_ram_1r1w.v \
               $(RTL_DIR)/spk_ram_sp.v
 DMA_SRC    := $(DMA_DIR)/tb_dma.sv dv/checkers/spk_dma_chk.sv $(DMA_RTL)
 DMA_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(SIM_JOBS) --x-initial unique \
