@@ -24,7 +24,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D SPK_PROOF -I rtl --top spk_prove_tag_retire spk_prove_tag_retire.sv spk_ram_sp_free.v rtl/spk_dma.v rtl/spk_dma_cpl_buf.v rtl/spk_dma_hdr.v rtl/spk_dma_rd_req.v rtl/spk_dma_rel.v rtl/spk_dma_tags.v rtl/spk_dma_wr.v rtl/spk_ram_1r1w.v
+read_slang -D SPK_PROOF -I rtl --top spk_prove_tag_retire spk_prove_tag_retire.sv spk_ram_sp_free.v rtl/spk_dma.v rtl/spk_dma_cpl_buf.v rtl/spk_dma_hdr.v rtl/spk_dma_order.v rtl/spk_dma_rd_req.v rtl/spk_dma_rel.v rtl/spk_dma_tag_pick.v rtl/spk_dma_tags.v rtl/spk_dma_wr.v rtl/spk_ram_1r1w.v
 prep -top spk_prove_tag_retire
 bmc: setundef -undriven -anyseq
 cover: setundef -undriven -anyseq
@@ -43,8 +43,10 @@ spk_ram_sp_free.v formal/spk_ram_sp_free.v
 rtl/spk_dma.v rtl/spk_dma.v
 rtl/spk_dma_cpl_buf.v rtl/spk_dma_cpl_buf.v
 rtl/spk_dma_hdr.v rtl/spk_dma_hdr.v
+rtl/spk_dma_order.v rtl/spk_dma_order.v
 rtl/spk_dma_rd_req.v rtl/spk_dma_rd_req.v
 rtl/spk_dma_rel.v rtl/spk_dma_rel.v
+rtl/spk_dma_tag_pick.v rtl/spk_dma_tag_pick.v
 rtl/spk_dma_tags.v rtl/spk_dma_tags.v
 rtl/spk_dma_wr.v rtl/spk_dma_wr.v
 rtl/spk_ram_1r1w.v rtl/spk_ram_1r1w.v

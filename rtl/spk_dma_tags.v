@@ -233,55 +233,27 @@ module spk_dma_tags #(
   // --------------------------------------------------------------------------
   // Posted-write ordering epochs
   // --------------------------------------------------------------------------
-  // Verdict sequence numbers never decrease, so waiting completions form
-  // epochs that retire in order. When every epoch is in use a new verdict
-  // joins the newest one, which only delays release.
-  reg [15:0] epoch_seq_reg[0:EPOCH_N-1];
-  reg [EPOCH_W-1:0] epoch_head_reg;
-  reg [EPOCH_W-1:0] epoch_tail_reg;
-  reg [EPOCH_W:0] epoch_count_reg;
+  wire               vd_wait;
+  wire [EPOCH_W-1:0] vd_epoch;
+  wire               epoch_pop;
+  wire [EPOCH_W-1:0] epoch_head;
 
-  wire [EPOCH_W-1:0] epoch_last = epoch_tail_reg - 1'b1;
-  wire vd_behind = ((mmio_p_done_seq - cv_pseq) >= 16'h8000);
-  wire vd_wait = cv_valid && cv_ok && !cv_relaxed && vd_behind;
-  wire epoch_full = (epoch_count_reg == EPOCH_N);
-  wire               epoch_join = vd_wait && (epoch_count_reg != 0) &&
-      ((epoch_seq_reg[epoch_last] == cv_pseq) || epoch_full);
-  wire epoch_push = vd_wait && !epoch_join;
-  wire [EPOCH_W-1:0] vd_epoch = epoch_join ? epoch_last : epoch_tail_reg;
-  wire head_behind = ((mmio_p_done_seq - epoch_seq_reg[epoch_head_reg]) >= 16'h8000);
-  wire               epoch_pop = (epoch_count_reg != 0) && !head_behind &&
-      !(epoch_join && (epoch_last == epoch_head_reg));
-  wire join_newer = ((cv_pseq - epoch_seq_reg[epoch_last]) < 16'h8000);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      epoch_head_reg  <= {EPOCH_W{1'b0}};
-      epoch_tail_reg  <= {EPOCH_W{1'b0}};
-      epoch_count_reg <= {(EPOCH_W + 1) {1'b0}};
-      for (t = 0; t < EPOCH_N; t = t + 1) begin
-        epoch_seq_reg[t] <= 16'd0;
-      end
-    end else if (link_reset) begin
-      epoch_head_reg  <= {EPOCH_W{1'b0}};
-      epoch_tail_reg  <= {EPOCH_W{1'b0}};
-      epoch_count_reg <= {(EPOCH_W + 1) {1'b0}};
-    end else begin
-      if (epoch_push) begin
-        epoch_tail_reg <= epoch_tail_reg + 1'b1;
-      end
-      if (epoch_pop) begin
-        epoch_head_reg <= epoch_head_reg + 1'b1;
-      end
-      epoch_count_reg <= epoch_count_reg + {{EPOCH_W{1'b0}}, epoch_push} -
-          {{EPOCH_W{1'b0}}, epoch_pop};
-    end
-    if (!rst && epoch_push) begin
-      epoch_seq_reg[epoch_tail_reg] <= cv_pseq;
-    end else if (!rst && epoch_join && join_newer) begin
-      epoch_seq_reg[epoch_last] <= cv_pseq;
-    end
-  end
+  spk_dma_order #(
+      .EPOCH_N(EPOCH_N)
+  ) u_order (
+      .clk            (clk),
+      .rst            (rst),
+      .link_reset     (link_reset),
+      .cv_valid       (cv_valid),
+      .cv_ok          (cv_ok),
+      .cv_pseq        (cv_pseq),
+      .cv_relaxed     (cv_relaxed),
+      .mmio_p_done_seq(mmio_p_done_seq),
+      .vd_wait        (vd_wait),
+      .vd_epoch       (vd_epoch),
+      .epoch_pop      (epoch_pop),
+      .epoch_head     (epoch_head)
+  );
 
   // --------------------------------------------------------------------------
   // Fence sweep
@@ -322,87 +294,36 @@ module spk_dma_tags #(
   // --------------------------------------------------------------------------
   // Retirement and free tag
   // --------------------------------------------------------------------------
-  // Index of the lowest set bit. The bits below each position are found by
-  // an OR prefix of log2 depth, so no priority chain runs across the vector.
-  function automatic [TAG_W-1:0] lowest_set(input [TAG_N-1:0] vec);
-    reg [TAG_N-1:0] below;
-    reg [TAG_N-1:0] first;
-    reg [TAG_N-1:0] mask;
-    integer k;
-    integer b;
-    begin
-      below = vec << 1;
-      for (k = 1; k < TAG_N; k = k * 2) begin
-        below = below | (below << k);
-      end
-      first = vec & ~below;
-      for (b = 0; b < TAG_W; b = b + 1) begin
-        for (k = 0; k < TAG_N; k = k + 1) begin
-          mask[k] = ((k >> b) & 1) != 0;
-        end
-        lowest_set[b] = |(first & mask);
-      end
-    end
-  endfunction
-
-  // Both picks are registered. A tag ready to retire stays ready until it
-  // retires, so the pick of one cycle retires in the next, and that tag is
-  // left out of the next pick. The lowest free tag is picked twice, with and
-  // without the tag offered now, and the allocation selects between them.
-  reg [TAG_N-1:0] ev_counted;
-  reg [TAG_N-1:0] retire_req;
-  reg [TAG_N-1:0] free_vec;
-  reg [TAG_N-1:0] free_other;
-  reg [TAG_W-1:0] retire_pick;
-  reg [TAG_W-1:0] free_pick;
-  reg [TAG_W-1:0] free_other_pick;
-  reg             retire_valid_reg;
-  reg [TAG_W-1:0] retire_tag_reg;
-  reg             free_valid_reg;
-  reg [TAG_W-1:0] free_tag_reg;
+  reg  [TAG_N-1:0] ev_counted;
+  reg  [TAG_N-1:0] retire_ready;
+  reg  [TAG_N-1:0] free_vec;
 
   always @(*) begin
     for (t = 0; t < TAG_N; t = t + 1) begin
       free_vec[t] = (state_reg[t] == ST_FREE);
-      free_other[t] = free_vec[t] && !(free_valid_reg && (free_tag_reg == t[TAG_W-1:0]));
-      retire_req[t] = released_reg[t] && sent_reg[t] && (pending_reg[t] == {CNT_W{1'b0}}) &&
-          !ev_counted[t] && !(retire_valid_reg && (retire_tag_reg == t[TAG_W-1:0])) &&
+      retire_ready[t] = released_reg[t] && sent_reg[t] && (pending_reg[t] == {CNT_W{1'b0}}) &&
+          !ev_counted[t] &&
           (((state_reg[t] == ST_LIVE) && (closed_reg[t] || (left_reg[t] == {LEFT_W{1'b0}}))) ||
            ((state_reg[t] == ST_ORPH) && (age_reg[t] >= AGE_ORPHAN) && !timeout_log_reg[t]));
     end
   end
 
-  // lowest tag first
-  always @(*) begin
-    retire_pick     = lowest_set(retire_req);
-    free_pick       = lowest_set(free_vec);
-    free_other_pick = lowest_set(free_other);
-  end
+  spk_dma_tag_pick #(
+      .TAG_N(TAG_N),
+      .TAG_W(TAG_W)
+  ) u_pick (
+      .clk         (clk),
+      .rst         (rst),
+      .retire_ready(retire_ready),
+      .free_vec    (free_vec),
+      .alloc_valid (alloc_valid),
+      .retire_valid(retire_valid),
+      .retire_tag  (retire_tag),
+      .free_valid  (free_valid),
+      .free_tag    (free_tag)
+  );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      retire_valid_reg <= 1'b0;
-      retire_tag_reg   <= {TAG_W{1'b0}};
-      free_valid_reg   <= 1'b0;
-      free_tag_reg     <= {TAG_W{1'b0}};
-    end else begin
-      retire_valid_reg <= |retire_req;
-      retire_tag_reg   <= retire_pick;
-      if (alloc_valid) begin
-        free_valid_reg <= |free_other;
-        free_tag_reg   <= free_other_pick;
-      end else begin
-        free_valid_reg <= |free_vec;
-        free_tag_reg   <= free_pick;
-      end
-    end
-  end
-
-  assign retire_valid = retire_valid_reg;
-  assign retire_tag   = retire_tag_reg;
-  assign retire_func  = func_reg[retire_tag_reg];
-  assign free_valid   = free_valid_reg;
-  assign free_tag     = free_tag_reg;
+  assign retire_func = func_reg[retire_tag];
 
   // --------------------------------------------------------------------------
   // Per-tag update
@@ -442,8 +363,8 @@ module spk_dma_tags #(
       ev_verdict[t] = cv_valid && (vd_tag == t[TAG_W-1:0]);
       ev_release[t] = rel_done_valid && (rel_done_tag == t[TAG_W-1:0]);
       ev_sent[t] = sent_valid && (sent_tag == t[TAG_W-1:0]);
-      ev_retire[t] = retire_valid_reg && (retire_tag_reg == t[TAG_W-1:0]);
-      ev_ordered[t] = epoch_pop && order_wait_reg[t] && (order_epoch_reg[t] == epoch_head_reg);
+      ev_retire[t] = retire_valid && (retire_tag == t[TAG_W-1:0]);
+      ev_ordered[t] = epoch_pop && order_wait_reg[t] && (order_epoch_reg[t] == epoch_head);
       waiting[t] = (state_reg[t] == ST_LIVE) && sent_reg[t] && !closed_reg[t] &&
           (left_reg[t] != {LEFT_W{1'b0}});
       ev_timeout[t] = tick && waiting[t] && (age_reg[t] == AGE_TIMEOUT) && !link_reset;

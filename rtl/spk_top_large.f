@@ -10,8 +10,10 @@ rtl/spk_cfg_engine.v
 rtl/spk_dma.v
 rtl/spk_dma_cpl_buf.v
 rtl/spk_dma_hdr.v
+rtl/spk_dma_order.v
 rtl/spk_dma_rd_req.v
 rtl/spk_dma_rel.v
+rtl/spk_dma_tag_pick.v
 rtl/spk_dma_tags.v
 rtl/spk_dma_wr.v
 rtl/spk_doe.v

@@ -437,5 +437,5 @@ bind spk_dma spk_dma_chk #(
     .rd_np_count        ({1'b0, u_rd_req.np_count_reg}),
     .rel_r_count        (4'(u_rel.r_count_reg)),
     .claim_count        (7'(u_tags.claim_count_reg)),
-    .epoch_count        (5'(u_tags.epoch_count_reg))
+    .epoch_count        (5'(u_tags.u_order.epoch_count_reg))
 );

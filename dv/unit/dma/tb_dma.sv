@@ -1179,7 +1179,7 @@ module tb_dma;
       tag_busy[dut.retire_tag] = 1'b0;
     end
     if (!rst && dut.alloc_valid) allocated++;
-    if (!rst && dut.u_tags.epoch_count_reg != 0) order_wait_cycles++;
+    if (!rst && dut.u_tags.u_order.epoch_count_reg != 0) order_wait_cycles++;
     if (!rst && dut.u_cpl_buf.rd_req && !dut.u_cpl_buf.rd_grant) bank_stall_cycles++;
     if (!rst && dut.u_cpl_buf.bypass_hit) bypass_reads++;
   end

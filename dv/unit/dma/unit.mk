@@ -13,6 +13,8 @@ DMA_RTL    := $(RTL_DIR)/spk_dma.v \
               $(RTL_DIR)/spk_dma_wr.v \
               $(RTL_DIR)/spk_dma_rd_req.v \
               $(RTL_DIR)/spk_dma_hdr.v \
+              $(RTL_DIR)/spk_dma_order.v \
+              $(RTL_DIR)/spk_dma_tag_pick.v \
               $(RTL_DIR)/spk_dma_tags.v \
               $(RTL_DIR)/spk_dma_rel.v \
               $(RTL_DIR)/spk_dma_cpl_buf.v \
