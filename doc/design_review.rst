@@ -376,7 +376,7 @@ cases below. Figures are layout estimates at the slow corner from
      - A tail and a head that fills no row share one GCM beat, and the posted
        buffer is two banks by row parity. Beats where two TLPs end or a frame
        is cut still split.
-     - ``make test-rx_stream-rate`` (fails, listed as a known issue).
+     - ``make test-rx_stream-rate`` passes since the change of finding 7.
    * - 5
      - Synthesis warned of reads past the end of a vector, a function reading
        module nets and a case decided by an unknown value, where simulation
@@ -392,3 +392,19 @@ cases below. Figures are layout estimates at the slow corner from
      - The decode uses sized positions, a header record function and
        per-context lane runs.
      - ``make test-rx_stream``.
+   * - 7
+     - The completion buffer took one row write per cycle, so a completion
+       whose last beat ended past a row boundary cost the next link beat,
+       and a completion head that filled its first row beside a tail split
+       its beat. Full-rate receive with two starts per beat refused beats in
+       both builds.
+     - medium
+     - The completion buffer takes two writes per cycle in different banks.
+       Both rows of a last beat are written in one cycle, a head row filled
+       beside a tail is held for one beat and written with the next row of
+       its completion, and the end record of a completion no longer waits a
+       cycle for its second row (specification section 12.4).
+     - ``make test-rx_stream-rate`` (large and small, posted writes and
+       completions of every size, and 256-byte completions, with no beat
+       refused) passes, and so do ``make test-rx_stream`` and
+       ``make test-top-perf-cpl``.

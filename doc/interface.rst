@@ -1733,6 +1733,22 @@ The latencies are measured with the path idle, no backpressure and credits
 available, on the shortest stream TLP. The credits advertised and the buffer
 sizes are given in section 2.4.
 
+The receive stream engine stages for the last beat of a stream completion
+are given below in cycles, counted from the cycle in which the engine takes
+that beat from the router, with the path idle. The GCM stages take the
+latencies given above.
+
+==========================================  =======  =======
+Receive stream engine stage                 Large    Small
+==========================================  =======  =======
+Beat taken from the router                  0        0
+Stage 1, beat offered to the GCM            1        1
+Plaintext beat out of the GCM               16       16
+Rows written, end record at the queue head  17       17
+GCM tag, compare and verdict, at most       18       20
+``cv_*`` to the DMA unit, at most           19       21
+==========================================  =======  =======
+
 12.2 Performance targets
 ------------------------
 
@@ -1762,6 +1778,66 @@ receive beats are idle in steady state. No buffer hides this, because 20,000
 such writes carry 5.1 MB. The test measures the target and the miss is
 listed as a known issue. Full-rate receive traffic that the design supports
 is completion data, which is measured as well.
+
+12.4 Receive rows and completion buffer
+---------------------------------------
+
+The receive stream engine takes one router beat per cycle. A beat carries at
+most two TLPs: the one that is open or starts in segment 0, and one that
+starts in segment 1. The plaintext of each beat leaves the GCM with its side
+record, and the row assembly packs the payload into rows of DATA_W bits. A
+completion's rows start at the lane given by its lower address, in the read
+slot of its tag. Posted rows go to the posted buffer, whose two banks are
+chosen by row parity.
+
+The completion buffer holds the read slots of section 12.1 in four
+single-port banks, chosen by the two low bits of the row number. It takes two
+row writes per cycle, which must fall in different banks, and one read per
+cycle for the DMA release logic. The writes always win their banks. A read
+whose bank is being written waits, unless its row was written in the
+previous cycle, in which case a bypass register serves it.
+
+The row pairs that the engine writes in one cycle are listed below. Both rows
+of a pair belong to one completion and are consecutive, so they never share a
+bank.
+
+=========================================  =========================================
+First write                                Second write
+=========================================  =========================================
+Row filled or ended by the beat            Next row, when the last beat of the
+                                           completion ends past a row boundary
+Head row held from the previous beat       Row filled or ended by the beat
+=========================================  =========================================
+
+A completion that starts in segment 1 beside the tail of another TLP fills
+its first row in that beat when its lower address points into the last two
+DWs of a row. That row is held for one beat and written with the next beat
+of the same completion, because the tail may already take both write ports.
+A frame cut short that ends with a held row and two more rows does not write
+its last row. This is harmless, because such a completion fails.
+
+The second write port was added because, with one write per cycle, a
+completion whose last beat ended past a row boundary needed a second write
+cycle and the input stage refused the following beat. Back-to-back 256-byte
+completions at random offsets lost beats in this way in both builds, and a
+completion head that filled its first row beside a tail took its beat in two
+cycles.
+
+Every row of a completion is written in the cycle after its last beat leaves
+the GCM, which is the cycle in which its end record reaches the head of the
+verdict queue. The verdict is made in the cycle in which the GCM tag arrives
+and the record is at the head of the queue, and ``cv_*`` report it in the
+next cycle. The DMA unit may therefore read every row of a completion from
+its verdict on.
+
+A beat still takes two cycles in the cases below. Stream traffic produces
+none of them, so it runs at one beat per cycle with two starts per beat.
+
+- Both of its TLPs end in it. Only a clear TLP of at most eight DWs in
+  segment 1 can do this, and the verdict takes one end record per GCM beat.
+- The TLP in segment 1 is a clear completion whose head fills a row, which
+  can leave more than one row to hold.
+- The first TLP's frame is cut short inside its message.
 
 13 MSI-X, error reporting and DOE
 =================================
