@@ -129,6 +129,9 @@ module spk_dma #(
     input wire                                  cb_wr_valid,
     input wire [TAG_W+$clog2(512*8/DATA_W)-1:0] cb_wr_row,
     input wire [                    DATA_W-1:0] cb_wr_data,
+    input wire                                  cb_wr2_valid,
+    input wire [TAG_W+$clog2(512*8/DATA_W)-1:0] cb_wr2_row,
+    input wire [                    DATA_W-1:0] cb_wr2_data,
 
     // completion verdicts and posted ordering
     input wire             cv_valid,
@@ -376,15 +379,18 @@ module spk_dma #(
       .DATA_W(DATA_W),
       .ROW_W (ROW_W)
   ) u_cpl_buf (
-      .clk     (clk),
-      .rst     (rst),
-      .wr_valid(cb_wr_valid),
-      .wr_row  (cb_wr_row),
-      .wr_data (cb_wr_data),
-      .rd_req  (rd_req),
-      .rd_row  (rd_row),
-      .rd_grant(rd_grant),
-      .rd_data (rd_data)
+      .clk      (clk),
+      .rst      (rst),
+      .wr_valid (cb_wr_valid),
+      .wr_row   (cb_wr_row),
+      .wr_data  (cb_wr_data),
+      .wr2_valid(cb_wr2_valid),
+      .wr2_row  (cb_wr2_row),
+      .wr2_data (cb_wr2_data),
+      .rd_req   (rd_req),
+      .rd_row   (rd_row),
+      .rd_grant (rd_grant),
+      .rd_data  (rd_data)
   );
 
   // --------------------------------------------------------------------------

@@ -56,7 +56,6 @@ module spk_rx_stream_dec #(
     output wire [                  1:0] dec_bad,
     output wire [                  1:0] dec_act,
     output wire [                  1:0] dec_short,
-    output wire [                  1:0] dec_two,
     output wire [          2*REC_W-1:0] dec_rec,
     output wire [                 21:0] dec_rem,
     output wire [2*($clog2(DATA_W/32)+1)-1:0] dec_n,
@@ -423,7 +422,6 @@ module spk_rx_stream_dec #(
   wire              c_act      [0:1];
   wire              c_cut      [0:1];
   wire              c_short    [0:1];
-  wire              c_two      [0:1];
   wire [LANE_W-1:0] c_n        [0:1];
   wire [   LDW-1:0] c_p        [0:1];
   wire [   LDW-1:0] c_q        [0:1];
@@ -483,7 +481,6 @@ module spk_rx_stream_dec #(
       assign c_n[g] = count;
       assign c_p[g] = lane;
       assign c_q[g] = fill[LDW-1:0];
-      assign c_two[g] = rec[R_CAND] && ctx_end[g] && (fill > BEAT_LANES);
       assign c_row_full[g] = fill >= BEAT_LANES;
       assign c_sh[g] = rec[R_T+:LDW] + first[LDW-1:0] - start[LDW-1:0] - FIRST_LANE;
       assign dw_aad[g] = c_start[g] ? aad_run << FIRST_LANE : {DW_N{1'b0}};
@@ -521,9 +518,11 @@ module spk_rx_stream_dec #(
 
   // A beat splits into two GCM beats when its two contexts both need an end
   // record, or the first one's message runs over the second one's lanes. The
-  // rows of both go in one side record when the second context neither ends
-  // nor fills a row in this beat.
-  wire second_head = !ctx_end[1] && !c_row_full[1];
+  // rows of both go in one side record when the second context does not end
+  // in this beat and is a stream TLP or fills no row. The head of a stream
+  // TLP holds at most two payload DWs, so it fills at most one row, which the
+  // row assembly holds for a beat.
+  wire second_head = !ctx_end[1] && (c_rec[1][R_MSG] || !c_row_full[1]);
   wire split = (SEG_N > 1) && ctx_val[0] && ctx_val[1] &&
       ((c_rec[0][R_CAND] && c_rec[1][R_CAND] && !second_head) || (c_act[0] && c_act[1]) ||
        c_cut[0]);
@@ -649,7 +648,6 @@ module spk_rx_stream_dec #(
       assign dec_bad[g] = c_bad[g];
       assign dec_act[g] = c_act[g];
       assign dec_short[g] = c_short[g];
-      assign dec_two[g] = c_two[g];
       assign dec_rec[g*REC_W+:REC_W] = c_rec[g];
       assign dec_rem[g*11+:11] = c_rem[g];
       assign dec_n[g*LANE_W+:LANE_W] = c_n[g];

@@ -238,7 +238,6 @@ module spk_rx_stream_in #(
   wire [               1:0] dec_bad;
   wire [               1:0] dec_act;
   wire [               1:0] dec_short;
-  wire [               1:0] dec_two;
   wire [       2*REC_W-1:0] dec_rec;
   wire [              21:0] dec_rem;
   wire [      2*LANE_W-1:0] dec_n;
@@ -300,7 +299,6 @@ module spk_rx_stream_in #(
       .dec_bad           (dec_bad),
       .dec_act           (dec_act),
       .dec_short         (dec_short),
-      .dec_two           (dec_two),
       .dec_rec           (dec_rec),
       .dec_rem           (dec_rem),
       .dec_n             (dec_n),
@@ -357,14 +355,12 @@ module spk_rx_stream_in #(
   reg s1_valid_reg;
   reg s1_phase_reg;
   reg s1_split_reg;
-  reg s1_gap_reg;
   reg [DATA_W-1:0] s1_data_reg;
   reg [DW_N-1:0] s1_aad_reg[0:1];
   reg [DW_N-1:0] s1_text_reg[0:1];
   reg s1_cval_reg[0:1];
   reg s1_cend_reg[0:1];
   reg s1_cnew_reg[0:1];
-  reg s1_ctwo_reg[0:1];
   reg s1_cact_reg[0:1];
   reg s1_cshort_reg[0:1];
   reg [10:0] s1_crem_reg[0:1];
@@ -398,7 +394,7 @@ module spk_rx_stream_in #(
   // is made as it goes.
   wire msg_fire = gcm_msg_valid && gcm_msg_ready;
   wire msg_issued = msg_ahead_reg != {AHEAD_W{1'b0}};
-  wire beat_go = s1_valid_reg && !s1_gap_reg && (!ph_msg || (msg_issued && !park_valid));
+  wire beat_go = s1_valid_reg && (!ph_msg || (msg_issued && !park_valid));
   wire beat_fire = beat_go && gcm_beat_ready;
   wire ph_short = (ph_c0 && s1_cshort_reg[0]) || (ph_c1 && s1_cshort_reg[1]);
   wire [10:0] ph_rem = ph_c1 && s1_cshort_reg[1] ? s1_crem_reg[1] : s1_crem_reg[0];
@@ -458,7 +454,6 @@ module spk_rx_stream_in #(
       s1_valid_reg <= 1'b0;
       s1_phase_reg <= 1'b0;
       s1_split_reg <= 1'b0;
-      s1_gap_reg <= 1'b0;
       s1_msg_reg <= 1'b0;
       s1_msg_ctx_reg <= 1'b0;
       msg_ahead_reg <= {AHEAD_W{1'b0}};
@@ -471,14 +466,9 @@ module spk_rx_stream_in #(
         s1_cval_reg[e]   <= 1'b0;
         s1_cend_reg[e]   <= 1'b0;
         s1_cnew_reg[e]   <= 1'b0;
-        s1_ctwo_reg[e]   <= 1'b0;
         s1_cact_reg[e]   <= 1'b0;
       end
     end else begin
-      // bubble after a context that flushes two completion rows
-      s1_gap_reg <= beat_fire && ((ph_c0 && s1_ctwo_reg[0] && s1_crec_reg[0][R_CLS+:2] == CLS_CPL) ||
-          (ph_c1 && s1_ctwo_reg[1] && s1_crec_reg[1][R_CLS+:2] == CLS_CPL));
-
       if (msg_fire && !lk_fire) msg_ahead_reg <= msg_ahead_reg + 1'b1;
       if (!msg_fire && lk_fire) msg_ahead_reg <= msg_ahead_reg - 1'b1;
 
@@ -510,7 +500,6 @@ module spk_rx_stream_in #(
           s1_cval_reg[e]   <= dec_val[e];
           s1_cend_reg[e]   <= dec_end[e];
           s1_cnew_reg[e]   <= dec_new[e];
-          s1_ctwo_reg[e]   <= dec_two[e];
           s1_cact_reg[e]   <= dec_act[e];
           s1_cshort_reg[e] <= dec_short[e];
         end

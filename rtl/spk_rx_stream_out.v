@@ -45,10 +45,13 @@ module spk_rx_stream_out #(
     output wire [$clog2(P_ROWS)-1:0] pw2_row,
     output wire [        DATA_W-1:0] pw2_data,
 
-    // completion buffer rows
+    // completion buffer rows, two in a cycle
     output wire              cb_wr_valid,
     output wire [ ROW_W-1:0] cb_wr_row,
     output wire [DATA_W-1:0] cb_wr_data,
+    output wire              cb_wr2_valid,
+    output wire [ ROW_W-1:0] cb_wr2_row,
+    output wire [DATA_W-1:0] cb_wr2_data,
 
     // verdicts
     output wire             ph_push,
@@ -162,12 +165,12 @@ module spk_rx_stream_out #(
   reg [PA_W-1:0] pstart_reg;
   reg cpl_reg;
   reg pend_reg;
-  reg [VQ_W-1:0] pend_rec_reg;
-  reg pend_ev_reg;
 
   reg [DATA_W-1:0] rot;
   reg [DATA_W-1:0] rot_b;
   reg [DATA_W-1:0] head_b;
+  reg [DATA_W-1:0] row_b;
+  reg [DATA_W-1:0] left_b;
   reg [DATA_W-1:0] acc_in;
   reg [DATA_W-1:0] row_full;
   reg [DATA_W-1:0] leftover;
@@ -176,18 +179,22 @@ module spk_rx_stream_out #(
   reg [LDW-1:0] q;
   integer l;
 
-  // head of a second TLP in the beat, which fills no row yet
+  // head of a second TLP in the beat
   wire st_b_en = beat && se_head[S_B_EN];
   wire [LDW-1:0] st_b_sh = se_head[S_B_SH+:LDW];
   wire [LDW-1:0] st_b_p = se_head[S_B_P+:LDW];
   wire [LDW:0] st_b_n = se_head[S_B_N+:LDW+1];
   wire [LDW+1:0] st_b_tot = {2'b00, st_b_p} + {1'b0, st_b_n};
+  wire [LDW-1:0] st_b_q = st_b_tot[LDW-1:0];
+  wire st_b_full = {{(30 - LDW) {1'b0}}, st_b_tot} >= DW_N;
 
   always @* begin
     for (l = 0; l < DW_N; l = l + 1) begin
       rot[32*l+:32] = gcm_out_beat_data[32*((l+DW_N-{{(32-LDW) {1'b0}}, st_sh})%DW_N)+:32];
       rot_b[32*l+:32] = gcm_out_beat_data[32*((l+DW_N-{{(32-LDW) {1'b0}}, st_b_sh})%DW_N)+:32];
       head_b[32*l+:32] = (l >= st_b_p && l < st_b_tot) ? rot_b[32*l+:32] : 32'd0;
+      row_b[32*l+:32] = (l >= st_b_p) ? rot_b[32*l+:32] : 32'd0;
+      left_b[32*l+:32] = (l < st_b_q) ? rot_b[32*l+:32] : 32'd0;
     end
     acc_in = st_first ? {DATA_W{1'b0}} : acc_reg;
     tot = {2'b00, st_p} + {1'b0, st_n};
@@ -210,6 +217,16 @@ module spk_rx_stream_out #(
   wire [ROW_W-1:0] row_now = st_first ? se_head[S_ROW+:ROW_W] : crow_reg;
   wire [PA_W-1:0] pstart_now = st_first ? pw_ptr_reg : pstart_reg;
 
+  // A completion head that fills its first row beside the tail of another
+  // TLP holds that row for one beat, because the tail may already take both
+  // write ports. It goes out with the next beat of the same TLP, whose rows
+  // follow it, so the two writes of a cycle always fall in different banks.
+  reg hold_valid_reg;
+  reg [ROW_W-1:0] hold_row_reg;
+  reg [DATA_W-1:0] hold_data_reg;
+  wire hold_load = st_b_en && st_b_full && se_head[S_B_CPL];
+  wire hold_use = st_en && hold_valid_reg;
+
   function [PA_W-1:0] p_next;
     input [PA_W-1:0] ptr;
     begin
@@ -229,9 +246,7 @@ module spk_rx_stream_out #(
   wire [VQ_W-1:0] ev_vq = {ev_rows, pstart_now, se_head[S_EV+1+:V_REC+REC_W]};
 
   reg [DATA_W-1:0] pend_data_reg;
-  reg [ROW_W-1:0] pend_row_reg;
   reg [PA_W-1:0] pend_prow_reg;
-  reg pend_cpl_reg;
 
   // Posted rows are numbered as they are emitted, the second row of a beat
   // with the first.
@@ -242,37 +257,43 @@ module spk_rx_stream_out #(
       (emit2_posted ? p_next(ptr_after_one) : ptr_after_one) : pw_ptr_reg;
   wire [PA_W-1:0] b_pstart = ptr_after_emits;
 
-  // write slots: a beat's first row, and the second row one cycle later
+  // The second completion row of a cycle is the held head row or the second
+  // row of a last beat. Only a frame cut short can have both, and its rows
+  // are never released, so its second row is dropped then.
+  wire x_load = hold_use || (emit2 && st_cpl);
+
+  // write slots: a beat's first row and its second completion row, and a
+  // second posted row one cycle later
   reg w_valid_reg;
   reg w_cpl_reg;
   reg [ROW_W-1:0] w_row_reg;
   reg [PA_W-1:0] w_prow_reg;
   reg [DATA_W-1:0] w_data_reg;
+  reg x_valid_reg;
+  reg [ROW_W-1:0] x_row_reg;
+  reg [DATA_W-1:0] x_data_reg;
   reg w2_valid_reg;
-  reg w2_cpl_reg;
-  reg [ROW_W-1:0] w2_row_reg;
   reg [PA_W-1:0] w2_prow_reg;
   reg [DATA_W-1:0] w2_data_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       w_valid_reg <= 1'b0;
+      x_valid_reg <= 1'b0;
       w2_valid_reg <= 1'b0;
       pend_reg <= 1'b0;
-      pend_ev_reg <= 1'b0;
+      hold_valid_reg <= 1'b0;
       pw_ptr_reg <= {PA_W{1'b0}};
       cpl_reg <= 1'b0;
     end else begin
       w_valid_reg <= emit1;
+      x_valid_reg <= x_load;
       w2_valid_reg <= pend_reg;
-      pend_reg <= emit2;
-      // The verdict of a completion waits for its last row, which the
-      // completion buffer may read at once. Posted rows are read in order
-      // from the first, so their verdict need not wait.
-      pend_ev_reg <= ev && emit2 && st_cpl;
+      pend_reg <= emit2_posted;
       pw_ptr_reg <= ptr_after_emits;
       if (emit1) w_cpl_reg <= st_cpl;
-      if (pend_reg) w2_cpl_reg <= pend_cpl_reg;
+      if (hold_load) hold_valid_reg <= 1'b1;
+      else if (st_en) hold_valid_reg <= 1'b0;
       if (st_b_en) cpl_reg <= se_head[S_B_CPL];
       else if (st_en) cpl_reg <= st_cpl;
     end
@@ -281,52 +302,56 @@ module spk_rx_stream_out #(
   always @(posedge clk) begin
     if (st_b_en) begin
       rows_reg <= 8'd0;
-      acc_reg <= head_b;
+      acc_reg <= st_b_full ? left_b : head_b;
       pstart_reg <= b_pstart;
-      crow_reg <= se_head[S_B_ROW+:ROW_W];
+      crow_reg <= st_b_full ? se_head[S_B_ROW+:ROW_W] + 1'b1 : se_head[S_B_ROW+:ROW_W];
     end else if (st_en) begin
       rows_reg <= rows_before + {7'd0, emit1};
       acc_reg <= leftover;
       pstart_reg <= pstart_now;
       crow_reg <= emit1 ? row_now + 1'b1 : row_now;
     end
-    if (emit2) begin
+    if (hold_load) begin
+      hold_row_reg  <= se_head[S_B_ROW+:ROW_W];
+      hold_data_reg <= row_b;
+    end
+    if (emit2_posted) begin
       pend_data_reg <= leftover;
-      pend_row_reg <= row_now + 1'b1;
       pend_prow_reg <= ptr_after_one;
-      pend_cpl_reg <= st_cpl;
     end
     if (emit1) begin
       w_row_reg  <= row_now;
       w_prow_reg <= pw_ptr_reg;
       w_data_reg <= emit1_data;
     end
+    if (x_load) begin
+      x_row_reg  <= hold_use ? hold_row_reg : row_now + 1'b1;
+      x_data_reg <= hold_use ? hold_data_reg : leftover;
+    end
     if (pend_reg) begin
-      w2_row_reg  <= pend_row_reg;
       w2_prow_reg <= pend_prow_reg;
       w2_data_reg <= pend_data_reg;
     end
-    pend_rec_reg <= ev_vq;
   end
 
   assign se_pop = beat;
-  // At most one completion row is written in a cycle, because the input
-  // stage leaves a bubble after a beat that ends a completion with two rows.
-  wire cb_second = w2_valid_reg && w2_cpl_reg;
   assign pw_valid = w_valid_reg && !w_cpl_reg;
   assign pw_row = w_prow_reg;
   assign pw_data = w_data_reg;
-  assign pw2_valid = w2_valid_reg && !w2_cpl_reg;
+  assign pw2_valid = w2_valid_reg;
   assign pw2_row = w2_prow_reg;
   assign pw2_data = w2_data_reg;
-  assign cb_wr_valid = (w_valid_reg && w_cpl_reg) || cb_second;
-  assign cb_wr_row = cb_second ? w2_row_reg : w_row_reg;
-  assign cb_wr_data = cb_second ? w2_data_reg : w_data_reg;
+  assign cb_wr_valid = w_valid_reg && w_cpl_reg;
+  assign cb_wr_row = w_row_reg;
+  assign cb_wr_data = w_data_reg;
+  assign cb_wr2_valid = x_valid_reg;
+  assign cb_wr2_row = x_row_reg;
+  assign cb_wr2_data = x_data_reg;
 
-  // a completion record whose last row is written next cycle goes to the
-  // queue then
-  assign vq_push = (ev && !(emit2 && st_cpl)) || pend_ev_reg;
-  assign vq_data = pend_ev_reg ? pend_rec_reg : ev_vq;
+  // Every row of a completion is written in the cycle after its last beat,
+  // so its record goes to the queue at once.
+  assign vq_push = ev;
+  assign vq_data = ev_vq;
 
   // --------------------------------------------------------------------------
   // Tag queue

@@ -262,6 +262,9 @@ module spk_top #(
   wire                                  cb_wr_valid;
   wire [                     ROW_W-1:0] cb_wr_row;
   wire [                    DATA_W-1:0] cb_wr_data;
+  wire                                  cb_wr2_valid;
+  wire [                     ROW_W-1:0] cb_wr2_row;
+  wire [                    DATA_W-1:0] cb_wr2_data;
   wire                                  cv_valid;
   wire [                     TAG_W-1:0] cv_tag;
   wire                                  cv_ok;
@@ -859,6 +862,9 @@ module spk_top #(
       .cb_wr_valid           (cb_wr_valid),
       .cb_wr_row             (cb_wr_row),
       .cb_wr_data            (cb_wr_data),
+      .cb_wr2_valid          (cb_wr2_valid),
+      .cb_wr2_row            (cb_wr2_row),
+      .cb_wr2_data           (cb_wr2_data),
       .cv_valid              (cv_valid),
       .cv_tag                (cv_tag),
       .cv_ok                 (cv_ok),
@@ -1068,6 +1074,9 @@ module spk_top #(
       .cb_wr_valid         (cb_wr_valid),
       .cb_wr_row           (cb_wr_row),
       .cb_wr_data          (cb_wr_data),
+      .cb_wr2_valid        (cb_wr2_valid),
+      .cb_wr2_row          (cb_wr2_row),
+      .cb_wr2_data         (cb_wr2_data),
       .cv_valid            (cv_valid),
       .cv_tag              (cv_tag),
       .cv_ok               (cv_ok),

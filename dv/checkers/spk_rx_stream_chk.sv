@@ -132,7 +132,9 @@ endmodule
 // ----------------------------------------------------------------------------
 // Tag verdict: nothing of a failed TLP is released
 // ----------------------------------------------------------------------------
-module spk_rx_stream_out_chk (
+module spk_rx_stream_out_chk #(
+    parameter ROW_W = 10
+) (
     input wire clk,
     input wire rst,
     input wire vd_go,
@@ -143,9 +145,10 @@ module spk_rx_stream_out_chk (
     input wire ph_skip,
     input wire np_push,
     input wire cv_ok,
-    input wire gcm_out_beat_valid,
-    input wire pend_reg,
-    input wire pend_cpl_reg,
+    input wire cb_wr_valid,
+    input wire cb_wr2_valid,
+    input wire [ROW_W-1:0] cb_wr_row,
+    input wire [ROW_W-1:0] cb_wr2_row,
     input wire pw_valid,
     input wire pw2_valid,
     input wire [7:0] pw_row,
@@ -162,11 +165,10 @@ module spk_rx_stream_out_chk (
   assert property (@(posedge clk) disable iff (rst)
                    vd_go && vd_msg && !(v_lk_ok && v_tag_ok) |=> !cv_ok);
 
-  // the input stage leaves a bubble after a beat that flushes two completion
-  // rows, and two posted rows of one cycle go to different banks
-  a_second_row_slot :
-  assert property (@(posedge clk) disable iff (rst) pend_reg && pend_cpl_reg |->
-                   !gcm_out_beat_valid);
+  // two rows written in one cycle go to different banks
+  a_cpl_banks :
+  assert property (@(posedge clk) disable iff (rst) cb_wr_valid && cb_wr2_valid |->
+                   cb_wr_row[1:0] != cb_wr2_row[1:0]);
   a_posted_banks :
   assert property (@(posedge clk) disable iff (rst) pw_valid && pw2_valid |->
                    pw_row[0] != pw2_row[0]);
@@ -398,7 +400,9 @@ bind spk_rx_stream spk_rx_stream_cv_chk #(
     .cv_tag   (cv_tag)
 );
 
-bind spk_rx_stream_out spk_rx_stream_out_chk u_spk_rx_stream_out_chk (
+bind spk_rx_stream_out spk_rx_stream_out_chk #(
+    .ROW_W(ROW_W)
+) u_spk_rx_stream_out_chk (
     .clk               (clk),
     .rst               (rst),
     .vd_go             (vd_go),
@@ -409,9 +413,10 @@ bind spk_rx_stream_out spk_rx_stream_out_chk u_spk_rx_stream_out_chk (
     .ph_skip           (ph_data[0]),
     .np_push           (np_push),
     .cv_ok             (cv_ok),
-    .gcm_out_beat_valid(gcm_out_beat_valid),
-    .pend_reg          (pend_reg),
-    .pend_cpl_reg      (pend_cpl_reg),
+    .cb_wr_valid       (cb_wr_valid),
+    .cb_wr2_valid      (cb_wr2_valid),
+    .cb_wr_row         (cb_wr_row),
+    .cb_wr2_row        (cb_wr2_row),
     .pw_valid          (pw_valid),
     .pw2_valid         (pw2_valid),
     .pw_row            (pw_row[7:0]),

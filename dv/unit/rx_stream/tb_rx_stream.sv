@@ -167,6 +167,9 @@ module tb_rx_stream;
   wire                     cb_wr_valid;
   wire [        ROW_W-1:0] cb_wr_row;
   wire [       DATA_W-1:0] cb_wr_data;
+  wire                     cb_wr2_valid;
+  wire [        ROW_W-1:0] cb_wr2_row;
+  wire [       DATA_W-1:0] cb_wr2_data;
   wire                     cv_valid;
   wire [        TAG_W-1:0] cv_tag;
   wire                     cv_ok;
@@ -371,6 +374,9 @@ module tb_rx_stream;
       .cb_wr_valid           (cb_wr_valid),
       .cb_wr_row             (cb_wr_row),
       .cb_wr_data            (cb_wr_data),
+      .cb_wr2_valid          (cb_wr2_valid),
+      .cb_wr2_row            (cb_wr2_row),
+      .cb_wr2_data           (cb_wr2_data),
       .cv_valid              (cv_valid),
       .cv_tag                (cv_tag),
       .cv_ok                 (cv_ok),
@@ -1023,6 +1029,7 @@ module tb_rx_stream;
         np_idx++;
       end
       if (cb_wr_valid) cb_mem[int'(cb_wr_row)] = cb_wr_data;
+      if (cb_wr2_valid) cb_mem[int'(cb_wr2_row)] = cb_wr2_data;
       if (cv_valid) begin
         check(cv_ok != cv_fail, "verdict ok and fail exclusive");
         if (cv_idx >= exp_cv.size()) begin
@@ -1107,8 +1114,10 @@ module tb_rx_stream;
   // --------------------------------------------------------------------------
   always @(posedge clk) cycle <= cycle + 1;
 
-  // paths worth seeing: split beats, two-row flushes, verdicts waiting for tags
+  // paths worth seeing: split beats, two-row flushes, held head rows,
+  // verdicts waiting for tags
   int n_split = 0;
+  int n_hold = 0;
   int n_two = 0;
   int n_tag_wait = 0;
   int n_pad = 0;
@@ -1118,21 +1127,20 @@ module tb_rx_stream;
     if (!rst && dut.pw_valid && dut.pw2_valid) n_pair++;
     if (!rst && dut.u_out.st_b_en) n_head++;
     if (!rst && dut.u_in.beat_fire && dut.u_in.s1_split_reg) n_split++;
-    if (!rst && dut.u_out.pend_reg) n_two++;
+    if (!rst && dut.cb_wr_valid && dut.cb_wr2_valid) n_two++;
+    if (!rst && dut.u_out.hold_load) n_hold++;
     if (!rst && dut.u_in.beat_fire && dut.u_in.pad_reg) n_pad++;
     if (!rst && !dut.u_out.vq_empty && !dut.u_out.vd_go) n_tag_wait++;
   end
 
   // Refused beats by the cause that holds stage 1
-  int refused_bubble = 0;
   int refused_pad = 0;
   int refused_descriptor = 0;
   int refused_gcm = 0;
   int refused_split = 0;
   always @(posedge clk) begin
     if (!rst && started && setup_done && rtr_valid && !rtr_ready) begin
-      if (dut.u_in.s1_gap_reg) refused_bubble++;
-      else if (dut.u_in.pad_reg) refused_pad++;
+      if (dut.u_in.pad_reg) refused_pad++;
       else if (dut.u_in.beat_go && !dut.gcm_beat_ready) refused_gcm++;
       else if (dut.u_in.s1_valid_reg && !dut.u_in.beat_go) refused_descriptor++;
       else refused_split++;
@@ -1292,10 +1300,10 @@ module tb_rx_stream;
     $display("latency: %0d measured, posted max %0d, read max %0d, verdict max %0d (%s)",
              lat_count, lat_max_p, lat_max_n, lat_max_c, gcm_name);
     $display(
-        "paths: %0d split beats, %0d heads beside a tail, %0d two-row flushes, %0d posted row pairs, %0d cycles waiting for a tag, %0d pad beats, %0d parked counter writes",
-        n_split, n_head, n_two, n_pair, n_tag_wait, n_pad, n_park);
-    $display("rate: refused beats by cause: row bubble %0d, pad %0d, descriptor %0d, GCM %0d, split %0d",
-             refused_bubble, refused_pad, refused_descriptor, refused_gcm, refused_split);
+        "paths: %0d split beats, %0d heads beside a tail, %0d held head rows, %0d completion row pairs, %0d posted row pairs, %0d cycles waiting for a tag, %0d pad beats, %0d parked counter writes",
+        n_split, n_head, n_hold, n_two, n_pair, n_tag_wait, n_pad, n_park);
+    $display("rate: refused beats by cause: pad %0d, descriptor %0d, GCM %0d, split %0d",
+             refused_pad, refused_descriptor, refused_gcm, refused_split);
     $display("rate: %0d beats taken in %0d cycles, %0d cycles with a beat refused, %0d idle beats",
              n_taken, last_taken - first_taken + 1, n_stall,
              last_taken - first_taken + 1 - n_taken);
@@ -1303,7 +1311,8 @@ module tb_rx_stream;
     if (cover_paths == 2) check(n_pad > 0, "pad beats covered");
     if (cover_paths == 1) begin
       check(n_two > 0 && n_tag_wait > 0 &&
-                (SEG_N == 1 || (n_split > 0 && n_head > 0 && n_pair > 0)), "paths covered");
+                (SEG_N == 1 || (n_split > 0 && n_head > 0 && n_hold > 0 && n_pair > 0)),
+            "paths covered");
       if (load_every > 0) check(n_park > 0, "parked counter write covered");
     end
     $display("RESULT: %s %0d passed, %0d failed", test_name, passed, failed);

@@ -104,7 +104,7 @@ unless the small build is named.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Unit tests, both builds | every unit test passes except the full-rate receive cases | all pass | `make test` |
+| Unit tests, both builds | every unit test passes | all pass | `make test` |
 | Top-level tests of host MMIO, DMA in clear and on a stream, credits, resets, random traffic, MSI-X and DOE, both builds | pass | all pass | `make test` |
 | Top-level tests of fences, resets, lock enforcement and error logging under traffic | pass | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
@@ -113,6 +113,7 @@ unless the small build is named.
 | Receive idle beats, 20,000 256-byte posted writes on 16 streams | 85.5% | at most 5% | `make test-top-perf-posted` |
 | Receive idle beats, 20,000 256-byte stream completions | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-cpl` |
 | Mixed receive traffic of 4 to 256 bytes at full rate | no beat refused within the credits | none refused | `make test-top-perf-mixed` |
+| Receive stream engine at full rate with two starts per beat, stream posted writes and completions of 4 to 256 bytes, both builds | no beat refused | none refused | `make test-rx_stream-rate` |
 | Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each | 0 cycles on `m_tx` and on `s_rx` | at most 2 | `make test-top-perf-events` |
 | Receive release of posted writes, every size from 4 to 256 bytes | 23 cycles | at most 24 | `make test-top-rx-latency` |
 | Receive release of completions of 64 to 256 bytes | 26 cycles, small build 26 to 28 | at most 24 | `make test-top-rx-latency`, `make test-top-rx-latency-small` |
@@ -200,11 +201,6 @@ Failing tests:
 - `test-top-perf-posted`: 85.5% of receive beats are idle, because the 64-bit
   MMIO master drains 8 bytes a cycle while posted writes arrive at 51
   (specification section 12.3). The transmit half of the test meets its target.
-- `rx_stream_large_rate`, `rx_stream_small_rate`, `rx_stream_large_cpl_rate`
-  (`make test-rx_stream-rate`): at full rate, beats where two TLPs end or a
-  frame is cut still take two cycles, and a completion ending in two rows
-  leaves a bubble because the completion buffer takes one row write a cycle.
-  Every refusal of the small build is that bubble.
 - `make test-mmio` with seed 13 of the link reset case in the small build
   (not a seed that `make test` runs) fails the testbench's own check that an
   error completion was seen, because the case draws only two to four UR
