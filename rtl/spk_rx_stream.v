@@ -184,7 +184,7 @@ module spk_rx_stream #(
   wire                    lk_evt_valid;
   wire [    STREAM_W-1:0] lk_evt_stream;
   wire [`SPK_SFAIL_W-1:0] lk_evt_cause;
-  reg  [    STREAM_N-1:0] lk_failed_reg;
+  wire [    STREAM_N-1:0] lk_failed;
   wire                    hq_push;
   wire [           128:0] hq_hdr;
   wire                    hq_pop;
@@ -225,7 +225,7 @@ module spk_rx_stream #(
       .rxp_hdr             (rxp_hdr),
       .stream_active       (stream_active),
       .stream_failed       (stream_failed),
-      .lk_failed           (lk_failed_reg),
+      .lk_failed           (lk_failed),
       .rx_key_valid        (rx_key_valid),
       .rx_ctr_set_valid    (rx_ctr_set_valid),
       .rx_ctr_set_key      (rx_ctr_set_key),
@@ -577,67 +577,24 @@ module spk_rx_stream #(
   // --------------------------------------------------------------------------
   // Stream failures
   // --------------------------------------------------------------------------
-  // The first failure of an active stream is reported once. Later TLPs of it
-  // fail the lookup until the stream is torn down.
-  reg [STREAM_N-1:0] sf_pend_reg;
-  reg [`SPK_SFAIL_W-1:0] sf_cause_reg[0:STREAM_N-1];
-  reg sf_valid_reg;
-  reg [STREAM_W-1:0] sf_stream_reg;
-  reg [`SPK_SFAIL_W-1:0] sf_out_cause_reg;
-  reg sf_sel_valid;
-  reg [STREAM_W-1:0] sf_sel;
-
-  always @* begin
-    sf_sel_valid = 1'b0;
-    sf_sel = {STREAM_W{1'b0}};
-    for (f = STREAM_N - 1; f >= 0; f = f - 1) begin
-      if (sf_pend_reg[f]) begin
-        sf_sel_valid = 1'b1;
-        sf_sel = f[STREAM_W-1:0];
-      end
-    end
-  end
-
-  wire lk_new = lk_evt_valid && stream_active[lk_evt_stream] && !stream_failed[lk_evt_stream] &&
-      !lk_failed_reg[lk_evt_stream];
-  wire vd_new = vd_evt_valid && stream_active[vd_evt_stream] &&
-      !stream_failed[vd_evt_stream] && !lk_failed_reg[vd_evt_stream] &&
-      !(lk_new && lk_evt_stream == vd_evt_stream);
-
-  always @(posedge clk) begin
-    if (flush) begin
-      lk_failed_reg <= {STREAM_N{1'b0}};
-      sf_pend_reg   <= {STREAM_N{1'b0}};
-      sf_valid_reg  <= 1'b0;
-    end else begin
-      sf_valid_reg <= sf_sel_valid;
-      for (f = 0; f < STREAM_N; f = f + 1) begin
-        if (!stream_active[f]) begin
-          lk_failed_reg[f] <= 1'b0;
-          sf_pend_reg[f]   <= 1'b0;
-        end
-      end
-      if (sf_sel_valid) sf_pend_reg[sf_sel] <= 1'b0;
-      if (lk_new) begin
-        lk_failed_reg[lk_evt_stream] <= 1'b1;
-        sf_pend_reg[lk_evt_stream]   <= 1'b1;
-      end
-      if (vd_new) begin
-        lk_failed_reg[vd_evt_stream] <= 1'b1;
-        sf_pend_reg[vd_evt_stream]   <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (lk_new) sf_cause_reg[lk_evt_stream] <= lk_evt_cause;
-    if (vd_new) sf_cause_reg[vd_evt_stream] <= vd_evt_cause;
-    sf_stream_reg <= sf_sel;
-    sf_out_cause_reg <= sf_cause_reg[sf_sel];
-  end
-
-  assign rx_sfail_valid  = sf_valid_reg;
-  assign rx_sfail_stream = sf_stream_reg;
-  assign rx_sfail_cause  = sf_out_cause_reg;
+  spk_rx_stream_fail #(
+      .STREAM_N(STREAM_N),
+      .STREAM_W(STREAM_W)
+  ) u_fail (
+      .clk            (clk),
+      .flush          (flush),
+      .stream_active  (stream_active),
+      .stream_failed  (stream_failed),
+      .lk_failed      (lk_failed),
+      .lk_evt_valid   (lk_evt_valid),
+      .lk_evt_stream  (lk_evt_stream),
+      .lk_evt_cause   (lk_evt_cause),
+      .vd_evt_valid   (vd_evt_valid),
+      .vd_evt_stream  (vd_evt_stream),
+      .vd_evt_cause   (vd_evt_cause),
+      .rx_sfail_valid (rx_sfail_valid),
+      .rx_sfail_stream(rx_sfail_stream),
+      .rx_sfail_cause (rx_sfail_cause)
+  );
 
 endmodule

@@ -30,25 +30,6 @@ module spk_rx_stream_dec #(
     input wire [     SEG_N*ROW_W-1:0] in_cpl_row,
     input wire [           SEG_N-1:0] in_report,
 
-    // parser beats as the router takes them, of which only the prefix DWs
-    // of each segment are read
-    input wire                        rxp_take,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [          DATA_W-1:0] rxp_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [           SEG_N-1:0] rxp_sop,
-    input wire [           SEG_N-1:0] rxp_eop,
-    input wire [SEG_N*`SPK_HDR_W-1:0] rxp_hdr,
-
-    // early GCM descriptors
-    output wire             gcm_msg_valid,
-    input  wire             gcm_msg_ready,
-    output wire [KEY_W-1:0] gcm_msg_key,
-    output wire [     95:0] gcm_msg_iv,
-    output wire [      5:0] gcm_msg_aad_bytes,
-    output wire [     12:0] gcm_msg_text_bytes,
-    output wire             gcm_msg_discard,
-
     // two contexts per beat, context 1 in the upper half
     output wire [                  1:0] dec_val,
     output wire [                  1:0] dec_new,
@@ -100,10 +81,9 @@ module spk_rx_stream_dec #(
   localparam [LANE_W-1:0] AAD_FIRST = 2;
   localparam [LDW-1:0] AAD_LANE0 = 2;
   localparam [LDW-1:0] AAD_LANE1 = SEG1_FIRST + AAD_LANE0;
-  localparam [8:0] STREAM_LIMIT = STREAM_N;
 
   // --------------------------------------------------------------------------
-  // Record layout
+  // Record fields (see spk_rx_stream_rec)
   // --------------------------------------------------------------------------
   localparam R_MSG = 0;
   localparam R_PFX = 1;
@@ -112,19 +92,8 @@ module spk_rx_stream_dec #(
   localparam R_DISC = 4;
   localparam R_CAND = 5;
   localparam R_CLS = 6;
-  localparam R_CRP = 8;
-  localparam R_CRNP = 9;
-  localparam R_CRD = 10;
   localparam R_REQ = 19;
-  localparam R_RO = 20;
   localparam R_LEN = 21;
-  localparam R_FBE = 32;
-  localparam R_LBE = 36;
-  localparam R_ADDR = 40;
-  localparam R_REQID = 72;
-  localparam R_TAG = 88;
-  localparam R_ATTR = 96;
-  localparam R_TC = 99;
   localparam R_FUNC = 102;
   localparam R_STREAM = R_FUNC + FUNC_W;
   localparam R_KEY = R_STREAM + STREAM_W;
@@ -132,9 +101,6 @@ module spk_rx_stream_dec #(
   localparam R_T = R_ROW + ROW_W;
 
   localparam CLS_DROP = 2'd0;
-  localparam CLS_P = 2'd1;
-  localparam CLS_NP = 2'd2;
-  localparam CLS_CPL = 2'd3;
 
   // discard flag of prefix DW0
   localparam [31:0] PFX_DISC_CLEAR = 32'hFFEF_FFFF;
@@ -142,84 +108,6 @@ module spk_rx_stream_dec #(
   // --------------------------------------------------------------------------
   // Decode functions
   // --------------------------------------------------------------------------
-  // Engine record of one TLP header
-  // The header also carries fields for the router and the error log.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [REC_W-1:0] header_record;
-    input [HW-1:0] hdr;
-    input [1:0] disp;
-    input [1:0] dest;
-    input [FUNC_W-1:0] func;
-    input [ROW_W-1:0] row;
-    reg [3:0] kind;
-    reg [10:0] len;
-    reg [10:0] len_round;
-    reg [7:0] stream;
-    reg [2:0] attr;
-    reg [6:0] low_addr;
-    reg [63:0] addr;
-    reg [31:0] bar_mask;
-    reg prefix_ok;
-    reg disc;
-    reg [1:0] cls;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      kind = hdr[`SPK_HDR_KIND];
-      stream = hdr[`SPK_HDR_STREAM];
-      attr = hdr[`SPK_HDR_ATTR];
-      low_addr = hdr[`SPK_HDR_LADDR];
-      addr = hdr[`SPK_HDR_ADDR];
-      len = (hdr[`SPK_HDR_LEN] == 10'd0) ? 11'd1024 : {1'b0, hdr[`SPK_HDR_LEN]};
-      len_round = len + 11'd3;
-
-      // A stream number beyond the build is never looked up, and neither is
-      // a configuration request, which skips the stream checks.
-      prefix_ok = hdr[`SPK_HDR_PFX] && !hdr[`SPK_HDR_BAD] && ({1'b0, stream} < STREAM_LIMIT) &&
-          kind != `SPK_KIND_CFGRD && kind != `SPK_KIND_CFGWR;
-      disc = prefix_ok && hdr[`SPK_HDR_DISC];
-
-      cls = CLS_DROP;
-      if (disp == `SPK_DISP_DELIVER && !hdr[`SPK_HDR_BAD] && (prefix_ok || !hdr[`SPK_HDR_PFX])) begin
-        if (dest == `SPK_DEST_POSTED && kind == `SPK_KIND_MWR) cls = CLS_P;
-        if (dest == `SPK_DEST_NONPOSTED && kind == `SPK_KIND_MRD) cls = CLS_NP;
-        if (dest == `SPK_DEST_CPL && (kind == `SPK_KIND_CPL || kind == `SPK_KIND_CPLD))
-          cls = CLS_CPL;
-      end
-
-      // BAR offset: 1 MiB PF aperture, 64 KiB per VF
-      bar_mask = (func == {FUNC_W{1'b0}}) ? 32'h000F_FFFF : 32'h0000_FFFF;
-
-      header_record = {REC_W{1'b0}};
-      header_record[R_MSG] = prefix_ok;
-      header_record[R_PFX] = hdr[`SPK_HDR_PFX];
-      header_record[R_H4] = hdr[`SPK_HDR_H4];
-      header_record[R_DATA] = hdr[`SPK_HDR_DATA];
-      header_record[R_DISC] = disc;
-      header_record[R_CAND] = (cls == CLS_P || cls == CLS_CPL) && hdr[`SPK_HDR_DATA] && !disc;
-      header_record[R_CLS+:2] = cls;
-      header_record[R_CRP] = (kind == `SPK_KIND_MWR) || (kind == `SPK_KIND_MSG) ||
-          (kind == `SPK_KIND_MSGD) || (kind == `SPK_KIND_UNSUP_P);
-      header_record[R_CRNP] = (kind == `SPK_KIND_MRD) || (kind == `SPK_KIND_UNSUP_NP) ||
-          (kind == `SPK_KIND_CFGRD) || (kind == `SPK_KIND_CFGWR);
-      header_record[R_CRD+:9] = hdr[`SPK_HDR_DATA] ? len_round[10:2] : 9'd0;
-      header_record[R_REQ] = (cls == CLS_P) || (cls == CLS_NP);
-      header_record[R_RO] = attr[`SPK_ATTR_RO];
-      header_record[R_LEN+:11] = len;
-      header_record[R_FBE+:4] = hdr[`SPK_HDR_FBE];
-      header_record[R_LBE+:4] = hdr[`SPK_HDR_LBE];
-      header_record[R_ADDR+:32] = addr[31:0] & bar_mask;
-      header_record[R_REQID+:16] = hdr[`SPK_HDR_REQID];
-      header_record[R_TAG+:8] = hdr[`SPK_HDR_TAG];
-      header_record[R_ATTR+:3] = attr;
-      header_record[R_TC+:3] = hdr[`SPK_HDR_TC];
-      header_record[R_FUNC+:FUNC_W] = func;
-      header_record[R_STREAM+:STREAM_W] = stream[STREAM_W-1:0];
-      header_record[R_KEY+:KEY_W] = {stream[STREAM_W-1:0], hdr[`SPK_HDR_SUB], hdr[`SPK_HDR_KSET]};
-      header_record[R_ROW+:ROW_W] = row;
-      header_record[R_T+:LDW] = (cls == CLS_CPL) ? low_addr[LDW+1:2] : {LDW{1'b0}};
-    end
-  endfunction
-
   // A stream frame that ends in the segment it starts in is shorter than any
   // stream TLP. It is dropped without decryption, which also keeps to one
   // message start per beat.
@@ -325,13 +213,23 @@ module spk_rx_stream_dec #(
   genvar g;
   generate
     for (g = 0; g < SEG_N; g = g + 1) begin : g_seg
-      assign rec_new[g] = header_record(
-          in_hdr[g*HW+:HW],
-          in_disp[2*g+:2],
-          in_dest[2*g+:2],
-          in_func[g*FUNC_W+:FUNC_W],
-          in_cpl_row[g*ROW_W+:ROW_W]
+      spk_rx_stream_rec #(
+          .DATA_W  (DATA_W),
+          .FUNC_W  (FUNC_W),
+          .STREAM_N(STREAM_N),
+          .STREAM_W(STREAM_W),
+          .KEY_W   (KEY_W),
+          .ROW_W   (ROW_W),
+          .REC_W   (REC_W)
+      ) u_rec (
+          .hdr   (in_hdr[g*HW+:HW]),
+          .disp  (in_disp[2*g+:2]),
+          .dest  (in_dest[2*g+:2]),
+          .func  (in_func[g*FUNC_W+:FUNC_W]),
+          .row   (in_cpl_row[g*ROW_W+:ROW_W]),
+          .record(rec_new[g])
       );
+
       assign ctr_new[g] = header_counter(in_hdr[g*HW+:HW]);
     end
   endgenerate
@@ -528,87 +426,6 @@ module spk_rx_stream_dec #(
        c_cut[0]);
 
   // --------------------------------------------------------------------------
-  // Early GCM descriptors
-  // --------------------------------------------------------------------------
-  // Every stream TLP leaves the router in the order the parser gives it, and
-  // the prefix that names the key and forms the IV is in its first beat. Its
-  // descriptor therefore goes to the GCM as the router takes that beat, so
-  // the round-key reads overlap routing. The lookup checks are made as the
-  // first beat enters the GCM, and a TLP that fails them is decrypted and
-  // verified but never released.
-  localparam D_KEY = 0;
-  localparam D_IV = D_KEY + KEY_W;
-  localparam D_AAD = D_IV + 96;
-  localparam D_TEXT = D_AAD + 6;
-  localparam D_DISC = D_TEXT + 13;
-  localparam D_W = D_DISC + 1;
-  localparam EARLY_N = 8;
-
-  function [D_W-1:0] descriptor;
-    input [REC_W-1:0] rec;
-    input [95:0] prefix;
-    begin
-      descriptor = {D_W{1'b0}};
-      descriptor[D_KEY+:KEY_W] = rec[R_KEY+:KEY_W];
-      descriptor[D_IV+:96] = {prefix[95:32], prefix[31:0] & PFX_DISC_CLEAR};
-      descriptor[D_AAD+:6] = rec[R_H4] ? 6'd20 : 6'd16;
-      descriptor[D_TEXT+:13] = rec[R_DATA] ? {rec[R_LEN+:11], 2'b00} : 13'd0;
-      descriptor[D_DISC] = rec[R_DISC];
-    end
-  endfunction
-
-  wire [REC_W-1:0] early_rec[0:1];
-  wire [95:0] early_prefix[0:1];
-  wire early_start[0:1];
-
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_early
-      if (g < SEG_N) begin : g_seg
-        // a frame that ends in its first segment is never a message
-        assign early_rec[g] = header_record(
-            rxp_hdr[g*HW+:HW], 2'd0, 2'd0, {FUNC_W{1'b0}}, {ROW_W{1'b0}}
-        );
-        assign early_prefix[g] = rxp_data[g*32*SEG_DW+:96];
-        assign early_start[g] = rxp_sop[g] && !rxp_eop[g] && early_rec[g][R_MSG];
-      end else begin : g_none
-        assign early_rec[g] = {REC_W{1'b0}};
-        assign early_prefix[g] = 96'd0;
-        assign early_start[g] = 1'b0;
-      end
-    end
-  endgenerate
-
-  // At most one message starts in a beat, as in the beat decode. A
-  // descriptor goes straight to the GCM when the queue is empty.
-  wire early_new = rxp_take && (early_start[0] || early_start[1]);
-  wire [D_W-1:0] early_data = early_start[1] ? descriptor(early_rec[1], early_prefix[1]) :
-      descriptor(early_rec[0], early_prefix[0]);
-  wire [D_W-1:0] early_head;
-  wire early_empty;
-  wire [D_W-1:0] msg_desc = early_empty ? early_data : early_head;
-  wire early_push = early_new && !(early_empty && gcm_msg_ready);
-  wire early_pop = !early_empty && gcm_msg_ready;
-  // The queue holds the messages between the parser and this stage, which
-  // the bound FIFO checker watches.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire early_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  spk_rx_stream_fifo #(
-      .WIDTH(D_W),
-      .DEPTH(EARLY_N)
-  ) u_early (
-      .clk      (clk),
-      .rst      (rst),
-      .push     (early_push),
-      .push_data(early_data),
-      .pop      (early_pop),
-      .head     (early_head),
-      .empty    (early_empty),
-      .full     (early_full)
-  );
-
-  // --------------------------------------------------------------------------
   // Open TLP tracker
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -633,13 +450,6 @@ module spk_rx_stream_dec #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign gcm_msg_valid = !early_empty || early_new;
-  assign gcm_msg_key = msg_desc[D_KEY+:KEY_W];
-  assign gcm_msg_iv = msg_desc[D_IV+:96];
-  assign gcm_msg_aad_bytes = msg_desc[D_AAD+:6];
-  assign gcm_msg_text_bytes = msg_desc[D_TEXT+:13];
-  assign gcm_msg_discard = msg_desc[D_DISC];
-
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_out
       assign dec_val[g] = ctx_val[g];

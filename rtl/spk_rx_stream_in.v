@@ -110,44 +110,14 @@ module spk_rx_stream_in #(
   localparam [LDW-1:0] AAD_LANE1 = SEG1_FIRST + AAD_LANE0;
 
   // --------------------------------------------------------------------------
-  // Record layout (see spk_rx_stream_dec)
+  // Record fields (see spk_rx_stream_rec)
   // --------------------------------------------------------------------------
-  localparam R_MSG = 0;
-  localparam R_CAND = 5;
-  localparam R_CLS = 6;
-  localparam R_CRP = 8;
-  localparam R_CRNP = 9;
-  localparam R_CRD = 10;
   localparam R_FUNC = 102;
   localparam R_STREAM = R_FUNC + FUNC_W;
   localparam R_KEY = R_STREAM + STREAM_W;
   localparam R_ROW = R_KEY + KEY_W;
   localparam R_T = R_ROW + ROW_W;
   localparam R_BADF = R_T + LDW;
-
-  localparam CLS_CPL = 2'd3;
-
-  // side record: store context, then end record
-  localparam S_EN = 0;
-  localparam S_FIRST = 1;
-  localparam S_END = 2;
-  localparam S_CPL = 3;
-  localparam S_SH = 4;
-  localparam S_P = S_SH + LDW;
-  localparam S_N = S_P + LDW;
-  localparam S_ROW = S_N + LDW + 1;
-  localparam S_EV = S_ROW + ROW_W;
-  localparam S_LKOK = S_EV + 1;
-  localparam S_LKC = S_LKOK + 1;
-  localparam S_RXTAG = S_LKC + 3;
-  localparam S_REC = S_RXTAG + 128;
-  // second store context: the head of a TLP that starts in segment 1
-  localparam S_B_EN = S_REC + REC_W;
-  localparam S_B_CPL = S_B_EN + 1;
-  localparam S_B_SH = S_B_CPL + 1;
-  localparam S_B_P = S_B_SH + LDW;
-  localparam S_B_N = S_B_P + LDW;
-  localparam S_B_ROW = S_B_N + LDW + 1;
 
   // --------------------------------------------------------------------------
   // Lane mask
@@ -164,71 +134,87 @@ module spk_rx_stream_in #(
   // --------------------------------------------------------------------------
   // Input skid register
   // --------------------------------------------------------------------------
-  // A stream TLP's first beat can enter the GCM only four cycles after its
-  // descriptor, one cycle after it reaches stage 1. The skid register takes
-  // the router's next beat during that wait so the link keeps its rate. Once
-  // full it stays full through back-to-back TLPs, and the first beat's wait
-  // is then already spent in it.
-  reg                        skid_valid_reg;
-  reg [          DATA_W-1:0] skid_data_reg;
-  reg [           SEG_N-1:0] skid_sop_reg;
-  reg [           SEG_N-1:0] skid_eop_reg;
-  reg [         3*SEG_N-1:0] skid_eop_ptr_reg;
-  reg [SEG_N*`SPK_HDR_W-1:0] skid_hdr_reg;
-  reg [           SEG_N-1:0] skid_bad_reg;
-  reg [         SEG_N*2-1:0] skid_disp_reg;
-  reg [         SEG_N*2-1:0] skid_dest_reg;
-  reg [    SEG_N*FUNC_W-1:0] skid_func_reg;
-  reg [     SEG_N*ROW_W-1:0] skid_cpl_row_reg;
-  reg [           SEG_N-1:0] skid_report_reg;
+  wire                        in_valid;
+  wire [          DATA_W-1:0] in_data;
+  wire [           SEG_N-1:0] in_sop;
+  wire [           SEG_N-1:0] in_eop;
+  wire [         3*SEG_N-1:0] in_eop_ptr;
+  wire [SEG_N*`SPK_HDR_W-1:0] in_hdr;
+  wire [           SEG_N-1:0] in_bad;
+  wire [         SEG_N*2-1:0] in_disp;
+  wire [         SEG_N*2-1:0] in_dest;
+  wire [    SEG_N*FUNC_W-1:0] in_func;
+  wire [     SEG_N*ROW_W-1:0] in_cpl_row;
+  wire [           SEG_N-1:0] in_report;
+  wire                        s1_free;
 
-  wire                        in_valid = skid_valid_reg || rtr_valid;
-  wire [          DATA_W-1:0] in_data = skid_valid_reg ? skid_data_reg : rtr_data;
-  wire [           SEG_N-1:0] in_sop = skid_valid_reg ? skid_sop_reg : rtr_sop;
-  wire [           SEG_N-1:0] in_eop = skid_valid_reg ? skid_eop_reg : rtr_eop;
-  wire [         3*SEG_N-1:0] in_eop_ptr = skid_valid_reg ? skid_eop_ptr_reg : rtr_eop_ptr;
-  wire [SEG_N*`SPK_HDR_W-1:0] in_hdr = skid_valid_reg ? skid_hdr_reg : rtr_hdr;
-  wire [           SEG_N-1:0] in_bad = skid_valid_reg ? skid_bad_reg : rtr_bad;
-  wire [         SEG_N*2-1:0] in_disp = skid_valid_reg ? skid_disp_reg : rtr_disp;
-  wire [         SEG_N*2-1:0] in_dest = skid_valid_reg ? skid_dest_reg : rtr_dest;
-  wire [    SEG_N*FUNC_W-1:0] in_func = skid_valid_reg ? skid_func_reg : rtr_func;
-  wire [     SEG_N*ROW_W-1:0] in_cpl_row = skid_valid_reg ? skid_cpl_row_reg : rtr_cpl_row;
-  wire [           SEG_N-1:0] in_report = skid_valid_reg ? skid_report_reg : rtr_report;
-
-  wire s1_free;
-  wire rtr_fire = rtr_valid && rtr_ready;
-
-  // the router's beat waits when stage 1 holds or the skid is ahead of it
-  wire skid_load = rtr_fire && (skid_valid_reg || !s1_free);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      skid_valid_reg <= 1'b0;
-    end else if (skid_load) begin
-      skid_valid_reg <= 1'b1;
-    end else if (s1_free) begin
-      skid_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (skid_load) begin
-      skid_data_reg    <= rtr_data;
-      skid_sop_reg     <= rtr_sop;
-      skid_eop_reg     <= rtr_eop;
-      skid_eop_ptr_reg <= rtr_eop_ptr;
-      skid_hdr_reg     <= rtr_hdr;
-      skid_bad_reg     <= rtr_bad;
-      skid_disp_reg    <= rtr_disp;
-      skid_dest_reg    <= rtr_dest;
-      skid_func_reg    <= rtr_func;
-      skid_cpl_row_reg <= rtr_cpl_row;
-      skid_report_reg  <= rtr_report;
-    end
-  end
+  spk_rx_stream_skid #(
+      .DATA_W(DATA_W),
+      .SEG_N (SEG_N),
+      .FUNC_W(FUNC_W),
+      .ROW_W (ROW_W)
+  ) u_skid (
+      .clk        (clk),
+      .rst        (rst),
+      .rtr_valid  (rtr_valid),
+      .rtr_ready  (rtr_ready),
+      .rtr_data   (rtr_data),
+      .rtr_sop    (rtr_sop),
+      .rtr_eop    (rtr_eop),
+      .rtr_eop_ptr(rtr_eop_ptr),
+      .rtr_hdr    (rtr_hdr),
+      .rtr_bad    (rtr_bad),
+      .rtr_disp   (rtr_disp),
+      .rtr_dest   (rtr_dest),
+      .rtr_func   (rtr_func),
+      .rtr_cpl_row(rtr_cpl_row),
+      .rtr_report (rtr_report),
+      .s1_free    (s1_free),
+      .in_valid   (in_valid),
+      .in_data    (in_data),
+      .in_sop     (in_sop),
+      .in_eop     (in_eop),
+      .in_eop_ptr (in_eop_ptr),
+      .in_hdr     (in_hdr),
+      .in_bad     (in_bad),
+      .in_disp    (in_disp),
+      .in_dest    (in_dest),
+      .in_func    (in_func),
+      .in_cpl_row (in_cpl_row),
+      .in_report  (in_report)
+  );
 
   // --------------------------------------------------------------------------
-  // Beat decode and early GCM descriptors
+  // Early GCM descriptors
+  // --------------------------------------------------------------------------
+  spk_rx_stream_early #(
+      .DATA_W  (DATA_W),
+      .SEG_N   (SEG_N),
+      .FUNC_W  (FUNC_W),
+      .STREAM_N(STREAM_N),
+      .STREAM_W(STREAM_W),
+      .KEY_W   (KEY_W),
+      .ROW_W   (ROW_W),
+      .REC_W   (REC_W)
+  ) u_early (
+      .clk               (clk),
+      .rst               (rst),
+      .rxp_take          (rxp_take),
+      .rxp_data          (rxp_data),
+      .rxp_sop           (rxp_sop),
+      .rxp_eop           (rxp_eop),
+      .rxp_hdr           (rxp_hdr),
+      .gcm_msg_valid     (gcm_msg_valid),
+      .gcm_msg_ready     (gcm_msg_ready),
+      .gcm_msg_key       (gcm_msg_key),
+      .gcm_msg_iv        (gcm_msg_iv),
+      .gcm_msg_aad_bytes (gcm_msg_aad_bytes),
+      .gcm_msg_text_bytes(gcm_msg_text_bytes),
+      .gcm_msg_discard   (gcm_msg_discard)
+  );
+
+  // --------------------------------------------------------------------------
+  // Beat decode
   // --------------------------------------------------------------------------
   localparam AHEAD_W = 4;
 
@@ -281,18 +267,6 @@ module spk_rx_stream_in #(
       .in_func           (in_func),
       .in_cpl_row        (in_cpl_row),
       .in_report         (in_report),
-      .rxp_take          (rxp_take),
-      .rxp_data          (rxp_data),
-      .rxp_sop           (rxp_sop),
-      .rxp_eop           (rxp_eop),
-      .rxp_hdr           (rxp_hdr),
-      .gcm_msg_valid     (gcm_msg_valid),
-      .gcm_msg_ready     (gcm_msg_ready),
-      .gcm_msg_key       (gcm_msg_key),
-      .gcm_msg_iv        (gcm_msg_iv),
-      .gcm_msg_aad_bytes (gcm_msg_aad_bytes),
-      .gcm_msg_text_bytes(gcm_msg_text_bytes),
-      .gcm_msg_discard   (gcm_msg_discard),
       .dec_val           (dec_val),
       .dec_new           (dec_new),
       .dec_end           (dec_end),
@@ -402,8 +376,6 @@ module spk_rx_stream_in #(
   assign s1_free = !s1_valid_reg || (beat_fire && !pad_reg && last_phase && !ph_short) ||
       (beat_fire && pad_last && !pad_phase1_reg);
   assign in_fire = !rst && in_valid && s1_free;
-
-  assign rtr_ready = !rst && (!skid_valid_reg || s1_free);
 
   // --------------------------------------------------------------------------
   // Expected counters
@@ -569,73 +541,53 @@ module spk_rx_stream_in #(
   // --------------------------------------------------------------------------
   // Side record
   // --------------------------------------------------------------------------
-  wire lk_ok_fresh = lk_ok_now;
-  wire [2:0] lk_cause_fresh = lk_cause_now;
+  wire [2*REC_W-1:0] side_rec = {s1_crec_reg[1], s1_crec_reg[0]};
+  wire [1:0] side_new = {s1_cnew_reg[1], s1_cnew_reg[0]};
+  wire [1:0] side_end = {s1_cend_reg[1], s1_cend_reg[0]};
+  wire [1:0] side_act = {s1_cact_reg[1], s1_cact_reg[0]};
+  wire [2*LDW-1:0] side_sh = {s1_csh_reg[1], s1_csh_reg[0]};
+  wire [2*LDW-1:0] side_p = {s1_cp_reg[1], s1_cp_reg[0]};
+  wire [2*LDW+1:0] side_n = {s1_cn_reg[1], s1_cn_reg[0]};
+  wire [255:0] side_tag = {s1_ctag_reg[1], s1_ctag_reg[0]};
+  wire [255:0] side_raw = {s1_craw_reg[1], s1_craw_reg[0]};
 
-  reg [SE_W-1:0] se;
-  integer c;
-  reg [1:0] cr_ph_n;
-  reg [9:0] cr_pd;
-  reg [1:0] cr_nph_n;
-  reg [9:0] cr_npd;
-  always @* begin
-    se = {SE_W{1'b0}};
-    cr_ph_n = 2'd0;
-    cr_pd = 10'd0;
-    cr_nph_n = 2'd0;
-    cr_npd = 10'd0;
-    for (c = 0; c < 2; c = c + 1) begin
-      if (c == 0 ? ph_c0 : ph_c1) begin
-        // own lookup when the context starts a stream TLP in this phase
-        if (s1_crec_reg[c][R_CAND] && c == 1 && ph_c0 && s1_crec_reg[0][R_CAND]) begin
-          se[S_B_EN] = !s1_crec_reg[c][R_MSG] || (s1_msg_ctx_reg ? lk_ok_fresh : open_lk_ok_reg);
-          se[S_B_CPL] = s1_crec_reg[c][R_CLS+:2] == CLS_CPL;
-          se[S_B_SH+:LDW] = s1_csh_reg[c];
-          se[S_B_P+:LDW] = s1_cp_reg[c];
-          se[S_B_N+:LDW+1] = s1_cn_reg[c];
-          se[S_B_ROW+:ROW_W] = s1_crec_reg[c][R_ROW+:ROW_W];
-        end else if (s1_crec_reg[c][R_CAND]) begin
-          se[S_EN] = !s1_crec_reg[c][R_MSG] ||
-              ((s1_cnew_reg[c] && s1_msg_ctx_reg == c[0]) ? lk_ok_fresh : open_lk_ok_reg);
-          se[S_FIRST] = s1_cnew_reg[c];
-          se[S_END] = s1_cend_reg[c];
-          se[S_CPL] = s1_crec_reg[c][R_CLS+:2] == CLS_CPL;
-          se[S_SH+:LDW] = s1_csh_reg[c];
-          se[S_P+:LDW] = s1_cp_reg[c];
-          se[S_N+:LDW+1] = s1_cn_reg[c];
-          se[S_ROW+:ROW_W] = s1_crec_reg[c][R_ROW+:ROW_W];
-        end
-        if (s1_cact_reg[c]) begin
-          se[S_EV] = 1'b1;
-          se[S_LKOK] = (s1_cnew_reg[c] && s1_msg_ctx_reg == c[0] && s1_msg_reg) ?
-              lk_ok_fresh : open_lk_ok_reg;
-          se[S_LKC+:3] = (s1_cnew_reg[c] && s1_msg_ctx_reg == c[0] && s1_msg_reg) ?
-              lk_cause_fresh : open_lk_cause_reg;
-          se[S_RXTAG+:128] = s1_ctag_reg[c];
-          se[S_REC+:REC_W] = s1_crec_reg[c];
-        end else if (s1_cend_reg[c]) begin
-          if (s1_crec_reg[c][R_CRP]) begin
-            cr_ph_n = cr_ph_n + 1'b1;
-            cr_pd   = cr_pd + {1'b0, s1_crec_reg[c][R_CRD+:9]};
-          end
-          if (s1_crec_reg[c][R_CRNP]) begin
-            cr_nph_n = cr_nph_n + 1'b1;
-            cr_npd   = cr_npd + {1'b0, s1_crec_reg[c][R_CRD+:9]};
-          end
-        end
-      end
-    end
-  end
-
-  assign se_push = beat_fire;
-  assign se_data = se;
-  assign hq_push = beat_fire && se[S_EV];
-  assign hq_hdr = (ph_c1 && s1_cact_reg[1]) ? {s1_creport_reg[1], s1_craw_reg[1]} :
-                                              {s1_creport_reg[0], s1_craw_reg[0]};
-  assign in_cr_ph_n = beat_fire ? cr_ph_n : 2'd0;
-  assign in_cr_pd = beat_fire ? cr_pd : 10'd0;
-  assign in_cr_nph_n = beat_fire ? cr_nph_n : 2'd0;
-  assign in_cr_npd = beat_fire ? cr_npd : 10'd0;
+  spk_rx_stream_side #(
+      .DATA_W  (DATA_W),
+      .FUNC_W  (FUNC_W),
+      .STREAM_W(STREAM_W),
+      .KEY_W   (KEY_W),
+      .ROW_W   (ROW_W),
+      .REC_W   (REC_W),
+      .SE_W    (SE_W)
+  ) u_side (
+      .beat_fire    (beat_fire),
+      .ph_c0        (ph_c0),
+      .ph_c1        (ph_c1),
+      .msg          (s1_msg_reg),
+      .msg_ctx      (s1_msg_ctx_reg),
+      .lk_ok        (lk_ok_now),
+      .lk_cause     (lk_cause_now),
+      .open_lk_ok   (open_lk_ok_reg),
+      .open_lk_cause(open_lk_cause_reg),
+      .ctx_rec      (side_rec),
+      .ctx_new      (side_new),
+      .ctx_end      (side_end),
+      .ctx_act      (side_act),
+      .ctx_sh       (side_sh),
+      .ctx_p        (side_p),
+      .ctx_n        (side_n),
+      .ctx_tag      (side_tag),
+      .ctx_raw      (side_raw),
+      .ctx_report   (s1_creport_reg),
+      .se_push      (se_push),
+      .se_data      (se_data),
+      .hq_push      (hq_push),
+      .hq_hdr       (hq_hdr),
+      .in_cr_ph_n   (in_cr_ph_n),
+      .in_cr_pd     (in_cr_pd),
+      .in_cr_nph_n  (in_cr_nph_n),
+      .in_cr_npd    (in_cr_npd)
+  );
 
   // --------------------------------------------------------------------------
   // Requests entering and lookup failures

@@ -91,7 +91,7 @@ module spk_rx_stream_out #(
 );
 
   // --------------------------------------------------------------------------
-  // Layouts (see spk_rx_stream_in)
+  // Layouts (see spk_rx_stream_rec and spk_rx_stream_side)
   // --------------------------------------------------------------------------
   localparam DW_N = DATA_W / 32;
   localparam LDW = $clog2(DW_N);

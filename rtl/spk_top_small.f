@@ -50,10 +50,15 @@ rtl/spk_rx_router_queue.v
 rtl/spk_rx_stream.v
 rtl/spk_rx_stream_buf.v
 rtl/spk_rx_stream_dec.v
+rtl/spk_rx_stream_early.v
+rtl/spk_rx_stream_fail.v
 rtl/spk_rx_stream_fifo.v
 rtl/spk_rx_stream_in.v
 rtl/spk_rx_stream_lookup.v
 rtl/spk_rx_stream_out.v
+rtl/spk_rx_stream_rec.v
+rtl/spk_rx_stream_side.v
+rtl/spk_rx_stream_skid.v
 rtl/spk_tdi.v
 rtl/spk_top.v
 rtl/spk_tx_arbiter.v

@@ -283,24 +283,34 @@ module spk_rx_stream_lookup_chk (
 endmodule
 
 // ----------------------------------------------------------------------------
-// Descriptor order and input skid register
+// Descriptor order
 // ----------------------------------------------------------------------------
 module spk_rx_stream_in_chk (
     input wire clk,
     input wire rst,
     input wire gcm_beat_valid,
     input wire gcm_beat_sop,
-    input wire [3:0] msg_ahead_reg,
-    input wire rtr_valid,
-    input wire rtr_ready,
-    input wire skid_valid_reg,
-    input wire s1_free
+    input wire [3:0] msg_ahead_reg
 );
 
   // a message's first beat follows its descriptor by a cycle at least
   a_descriptor_first :
   assert property (@(posedge clk) disable iff (rst) gcm_beat_valid && gcm_beat_sop |->
                    msg_ahead_reg != 4'd0);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Input skid register
+// ----------------------------------------------------------------------------
+module spk_rx_stream_skid_chk (
+    input wire clk,
+    input wire rst,
+    input wire rtr_valid,
+    input wire rtr_ready,
+    input wire skid_valid_reg,
+    input wire s1_free
+);
 
   // a full skid register refuses the router until stage 1 takes its beat
   a_skid_refuses :
@@ -436,7 +446,12 @@ bind spk_rx_stream_in spk_rx_stream_in_chk u_spk_rx_stream_in_chk (
     .rst           (rst),
     .gcm_beat_valid(gcm_beat_valid),
     .gcm_beat_sop  (gcm_beat_sop),
-    .msg_ahead_reg (msg_ahead_reg),
+    .msg_ahead_reg (msg_ahead_reg)
+);
+
+bind spk_rx_stream_skid spk_rx_stream_skid_chk u_spk_rx_stream_skid_chk (
+    .clk           (clk),
+    .rst           (rst),
     .rtr_valid     (rtr_valid),
     .rtr_ready     (rtr_ready),
     .skid_valid_reg(skid_valid_reg),

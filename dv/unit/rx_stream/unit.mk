@@ -7,8 +7,13 @@ RX_STREAM_SRC   := $(RX_STREAM_DIR)/tb_rx_stream.sv \
                    dv/checkers/spk_rx_stream_chk.sv \
                    $(RTL_DIR)/spk_rx_stream.v \
                    $(RTL_DIR)/spk_rx_stream_buf.v \
+                   $(RTL_DIR)/spk_rx_stream_fail.v \
                    $(RTL_DIR)/spk_rx_stream_in.v \
+                   $(RTL_DIR)/spk_rx_stream_skid.v \
+                   $(RTL_DIR)/spk_rx_stream_early.v \
                    $(RTL_DIR)/spk_rx_stream_dec.v \
+                   $(RTL_DIR)/spk_rx_stream_rec.v \
+                   $(RTL_DIR)/spk_rx_stream_side.v \
                    $(RTL_DIR)/spk_rx_stream_lookup.v \
                    $(RTL_DIR)/spk_rx_stream_out.v \
                    $(RTL_DIR)/spk_rx_stream_fifo.v \

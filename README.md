@@ -278,6 +278,5 @@ Weaknesses found by tests, probes or reading the design:
 - The mutant runner follows a row to its line by number and text, so a row
   whose line moved onto an identical line elsewhere must be followed by hand.
 - `spk_top.v` is long because it is wiring. `spk_tdi.v`, `spk_gcm.v`,
-  `spk_tx_stream.v`, `spk_rx_stream_dec.v`, `spk_rx_stream_in.v`,
-  `spk_rx_stream.v` and `spk_dma_tags.v` hold more than 600 lines and are not
+  `spk_tx_stream.v` and `spk_dma_tags.v` hold more than 600 lines and are not
   yet split.
