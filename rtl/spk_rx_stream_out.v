@@ -368,7 +368,6 @@ module spk_rx_stream_out #(
   wire tag_direct = tq_empty && gcm_tag_valid;
   wire tq_push = gcm_tag_valid && !(tag_direct && vd_go && vd_msg);
   wire tq_pop = vd_go && vd_msg && !tq_empty;
-  wire [127:0] tag_now = tq_empty ? gcm_tag : tq_head;
 
   spk_rx_stream_fifo #(
       .WIDTH(128),
@@ -393,7 +392,11 @@ module spk_rx_stream_out #(
   wire v_disc = v_rec[R_DISC];
   wire v_lk_ok = vq_head[V_LKOK];
   wire [7:0] v_rows = vq_head[V_PROWS+:8];
-  wire v_tag_ok = (tag_now == vq_head[V_RXTAG+:128]);
+  // Both tags are compared and the queue state picks a result, to keep the
+  // empty flag off the 128-bit tag mux.
+  wire tag_ok_direct = (gcm_tag == vq_head[V_RXTAG+:128]);
+  wire tag_ok_queued = (tq_head == vq_head[V_RXTAG+:128]);
+  wire v_tag_ok = tq_empty ? tag_ok_direct : tag_ok_queued;
 
   reg [STREAM_N-1:0] vd_failed_reg;
   reg [15:0] pseq_reg;
@@ -571,9 +574,18 @@ module spk_rx_stream_out #(
   assign vd_log_code = log_code_reg;
   assign vd_log_hdr = log_hdr_reg;
 
+  // The count follows its verdict by a cycle, to keep the tag compare out of
+  // the 32-bit increment.
+  reg disc_inc_reg;
+
   always @(posedge clk) begin
-    if (count_rst) disc_count_reg <= 32'd0;
-    else if (vd_go && vd_msg && v_disc && v_good && !v_bad) disc_count_reg <= disc_count_reg + 1'b1;
+    if (count_rst) begin
+      disc_inc_reg   <= 1'b0;
+      disc_count_reg <= 32'd0;
+    end else begin
+      disc_inc_reg <= vd_go && vd_msg && v_disc && v_good && !v_bad;
+      if (disc_inc_reg) disc_count_reg <= disc_count_reg + 1'b1;
+    end
   end
 
   assign rx_discard_count = disc_count_reg;
