@@ -260,7 +260,7 @@ module spk_rx_stream_out #(
   // The second completion row of a cycle is the held head row or the second
   // row of a last beat. Only a frame cut short can have both, and its rows
   // are never released, so its second row is dropped then.
-  wire x_load = hold_use || (emit2 && st_cpl);
+  wire second_load = hold_use || (emit2 && st_cpl);
 
   // write slots: a beat's first row and its second completion row, and a
   // second posted row one cycle later
@@ -269,9 +269,9 @@ module spk_rx_stream_out #(
   reg [ROW_W-1:0] w_row_reg;
   reg [PA_W-1:0] w_prow_reg;
   reg [DATA_W-1:0] w_data_reg;
-  reg x_valid_reg;
-  reg [ROW_W-1:0] x_row_reg;
-  reg [DATA_W-1:0] x_data_reg;
+  reg second_valid_reg;
+  reg [ROW_W-1:0] second_row_reg;
+  reg [DATA_W-1:0] second_data_reg;
   reg w2_valid_reg;
   reg [PA_W-1:0] w2_prow_reg;
   reg [DATA_W-1:0] w2_data_reg;
@@ -279,7 +279,7 @@ module spk_rx_stream_out #(
   always @(posedge clk) begin
     if (rst) begin
       w_valid_reg <= 1'b0;
-      x_valid_reg <= 1'b0;
+      second_valid_reg <= 1'b0;
       w2_valid_reg <= 1'b0;
       pend_reg <= 1'b0;
       hold_valid_reg <= 1'b0;
@@ -287,7 +287,7 @@ module spk_rx_stream_out #(
       cpl_reg <= 1'b0;
     end else begin
       w_valid_reg <= emit1;
-      x_valid_reg <= x_load;
+      second_valid_reg <= second_load;
       w2_valid_reg <= pend_reg;
       pend_reg <= emit2_posted;
       pw_ptr_reg <= ptr_after_emits;
@@ -324,9 +324,9 @@ module spk_rx_stream_out #(
       w_prow_reg <= pw_ptr_reg;
       w_data_reg <= emit1_data;
     end
-    if (x_load) begin
-      x_row_reg  <= hold_use ? hold_row_reg : row_now + 1'b1;
-      x_data_reg <= hold_use ? hold_data_reg : leftover;
+    if (second_load) begin
+      second_row_reg  <= hold_use ? hold_row_reg : row_now + 1'b1;
+      second_data_reg <= hold_use ? hold_data_reg : leftover;
     end
     if (pend_reg) begin
       w2_prow_reg <= pend_prow_reg;
@@ -344,9 +344,9 @@ module spk_rx_stream_out #(
   assign cb_wr_valid = w_valid_reg && w_cpl_reg;
   assign cb_wr_row = w_row_reg;
   assign cb_wr_data = w_data_reg;
-  assign cb_wr2_valid = x_valid_reg;
-  assign cb_wr2_row = x_row_reg;
-  assign cb_wr2_data = x_data_reg;
+  assign cb_wr2_valid = second_valid_reg;
+  assign cb_wr2_row = second_row_reg;
+  assign cb_wr2_data = second_data_reg;
 
   // Every row of a completion is written in the cycle after its last beat,
   // so its record goes to the queue at once.
