@@ -408,3 +408,14 @@ cases below. Figures are layout estimates at the slow corner from
        completions of every size, and 256-byte completions, with no beat
        refused) passes, and so do ``make test-rx_stream`` and
        ``make test-top-perf-cpl``.
+   * - 8
+     - The worst path of the receive stream engine ran from the tag queue
+       count through the 128-bit tag mux and compare into the 32-bit discard
+       counter, 232 ps short of the clock before repair.
+     - medium
+     - Both tags are compared and the queue state picks the result, and the
+       discard counter takes its increment a cycle after the verdict. The
+       verdict and ``cv_*`` keep their cycles.
+     - ``make synth-spk_rx_stream`` (worst path now the open tag capture of
+       the beat decode, 173 ps short before repair, layout estimate +2 ps),
+       ``make test-rx_stream``.

@@ -135,8 +135,8 @@ The synthesis figures below are the worst setup slack of the layout estimate
 at 2,083 ps and the slow corner, from `make synth`. The target is a margin of
 100 ps for placement. They were not repeated after the latest changes to
 spk_rx_router (split in three, and a completion held for one cycle after a
-locked-field write), spk_rx_stream (posted request fields, its buffers moved
-to a module of their own), spk_mmio (split in four), spk_tx_stream (the
+locked-field write), spk_dma (two completion buffer writes per cycle),
+spk_mmio (split in four), spk_tx_stream (the
 transmit stage holds a message until the GCM takes it), spk_cfg and spk_tdi
 (the fast fence of a function-level reset), so the figures of those units and
 of spk_top predate this release's RTL.
@@ -147,7 +147,7 @@ of spk_top predate this release's RTL.
 | spk_key_store | +117 | 55,093 | 92 | key load round |
 | spk_rx_parser | +133 | 9,469 | 0 | header check |
 | spk_rx_router | +45 | 17,755 | 0 | function select to the error completion queue |
-| spk_rx_stream | +16 | 62,642 | 33 | start of frame to the open tag |
+| spk_rx_stream | +2 | 67,998 | 34 | input skid register to the open tag |
 | spk_tx_stream | +4 | 100,649 | 26 | output FIFO pointer to bypass |
 | spk_dma | +21 | 78,618 | 8 | completion tag to the lower address table |
 | spk_mmio | +8 | 24,215 | 0 | read queue function to the burst count |
@@ -208,6 +208,12 @@ Failing tests:
 
 Missed targets:
 
+- Receive at full rate: a beat whose two TLPs both end in it, which only a
+  clear TLP of at most eight DWs in segment 1 can do, still takes two cycles,
+  because the verdict takes one end record per GCM beat. So does a beat whose
+  segment 1 holds the head of a clear completion that fills a row, or whose
+  first frame is cut short (specification section 12.4). Stream traffic is
+  taken at one beat per cycle.
 - Synthesis: spk_gcm misses 2,083 ps by 24 ps and the whole `spk_top` by
   139 ps, after two attempts each. spk_rx_router, spk_rx_stream,
   spk_tx_stream, spk_dma, spk_mmio, spk_cfg and spk_msix_err meet the clock
