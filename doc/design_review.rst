@@ -376,7 +376,7 @@ cases below. Figures are layout estimates at the slow corner from
      - A tail and a head that fills no row share one GCM beat, and the posted
        buffer is two banks by row parity. Beats where two TLPs end or a frame
        is cut still split.
-     - ``make test-rx_stream-rate`` (fails, listed as a known issue).
+     - ``make test-rx_stream-rate`` passes since the change of finding 7.
    * - 5
      - Synthesis warned of reads past the end of a vector, a function reading
        module nets and a case decided by an unknown value, where simulation
@@ -393,6 +393,33 @@ cases below. Figures are layout estimates at the slow corner from
        per-context lane runs.
      - ``make test-rx_stream``.
    * - 7
+     - The completion buffer took one row write per cycle, so a completion
+       whose last beat ended past a row boundary cost the next link beat,
+       and a completion head that filled its first row beside a tail split
+       its beat. Full-rate receive with two starts per beat refused beats in
+       both builds.
+     - medium
+     - The completion buffer takes two writes per cycle in different banks.
+       Both rows of a last beat are written in one cycle, a head row filled
+       beside a tail is held for one beat and written with the next row of
+       its completion, and the end record of a completion no longer waits a
+       cycle for its second row (specification section 12.4).
+     - ``make test-rx_stream-rate`` (large and small, posted writes and
+       completions of every size, and 256-byte completions, with no beat
+       refused) passes, and so do ``make test-rx_stream`` and
+       ``make test-top-perf-cpl``.
+   * - 8
+     - The worst path of the receive stream engine ran from the tag queue
+       count through the 128-bit tag mux and compare into the 32-bit discard
+       counter, 232 ps short of the clock before repair.
+     - medium
+     - Both tags are compared and the queue state picks the result, and the
+       discard counter takes its increment a cycle after the verdict. The
+       verdict and ``cv_*`` keep their cycles.
+     - ``make synth-spk_rx_stream`` (worst path now the open tag capture of
+       the beat decode, 173 ps short before repair, layout estimate +2 ps),
+       ``make test-rx_stream``.
+   * - 9
      - The MSI-X pending pick searched all 536 entries with the PF first. It
        was the worst path of spk_top, and a steady load of PF interrupts kept
        the high VFs from sending at all.

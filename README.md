@@ -104,7 +104,7 @@ unless the small build is named.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Unit tests, both builds | every unit test passes except the full-rate receive cases | all pass | `make test` |
+| Unit tests, both builds | every unit test passes | all pass | `make test` |
 | Top-level tests of host MMIO, DMA in clear and on a stream, credits, resets, random traffic, MSI-X and DOE, both builds | pass | all pass | `make test` |
 | Top-level tests of fences, resets, lock enforcement and error logging under traffic | pass | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
@@ -113,6 +113,7 @@ unless the small build is named.
 | Receive idle beats, 20,000 256-byte posted writes on 16 streams | 85.5% | at most 5% | `make test-top-perf-posted` |
 | Receive idle beats, 20,000 256-byte stream completions | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-cpl` |
 | Mixed receive traffic of 4 to 256 bytes at full rate | no beat refused within the credits | none refused | `make test-top-perf-mixed` |
+| Receive stream engine at full rate with two starts per beat, stream posted writes and completions of 4 to 256 bytes, both builds | no beat refused | none refused | `make test-rx_stream-rate` |
 | Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each | 0 cycles on `m_tx` and on `s_rx` | at most 2 | `make test-top-perf-events` |
 | Receive release of posted writes, every size from 4 to 256 bytes | 23 cycles | at most 24 | `make test-top-rx-latency` |
 | Receive release of completions of 64 to 256 bytes | 26 cycles, small build 26 to 28 | at most 24 | `make test-top-rx-latency`, `make test-top-rx-latency-small` |
@@ -134,8 +135,8 @@ The synthesis figures below are the worst setup slack of the layout estimate
 at 2,083 ps and the slow corner, from `make synth`. The target is a margin of
 100 ps for placement. They were not repeated after the latest changes to
 spk_rx_router (split in three, and a completion held for one cycle after a
-locked-field write), spk_rx_stream (posted request fields, its buffers moved
-to a module of their own), spk_mmio (split in four), spk_tx_stream (the
+locked-field write), spk_dma (two completion buffer writes per cycle),
+spk_mmio (split in four), spk_tx_stream (the
 transmit stage holds a message until the GCM takes it), spk_cfg and spk_tdi
 (the fast fence of a function-level reset), so the figures of those units and
 of spk_top predate this release's RTL.
@@ -146,7 +147,7 @@ of spk_top predate this release's RTL.
 | spk_key_store | +117 | 55,093 | 92 | key load round |
 | spk_rx_parser | +133 | 9,469 | 0 | header check |
 | spk_rx_router | +45 | 17,755 | 0 | function select to the error completion queue |
-| spk_rx_stream | +16 | 62,642 | 33 | start of frame to the open tag |
+| spk_rx_stream | +2 | 67,998 | 34 | input skid register to the open tag |
 | spk_tx_stream | +4 | 100,649 | 26 | output FIFO pointer to bypass |
 | spk_dma | +21 | 78,618 | 8 | completion tag to the lower address table |
 | spk_mmio | +8 | 24,215 | 0 | read queue function to the burst count |
@@ -200,11 +201,6 @@ Failing tests:
 - `test-top-perf-posted`: 85.5% of receive beats are idle, because the 64-bit
   MMIO master drains 8 bytes a cycle while posted writes arrive at 51
   (specification section 12.3). The transmit half of the test meets its target.
-- `rx_stream_large_rate`, `rx_stream_small_rate`, `rx_stream_large_cpl_rate`
-  (`make test-rx_stream-rate`): at full rate, beats where two TLPs end or a
-  frame is cut still take two cycles, and a completion ending in two rows
-  leaves a bubble because the completion buffer takes one row write a cycle.
-  Every refusal of the small build is that bubble.
 - `make test-mmio` with seed 13 of the link reset case in the small build
   (not a seed that `make test` runs) fails the testbench's own check that an
   error completion was seen, because the case draws only two to four UR
@@ -212,6 +208,12 @@ Failing tests:
 
 Missed targets:
 
+- Receive at full rate: a beat whose two TLPs both end in it, which only a
+  clear TLP of at most eight DWs in segment 1 can do, still takes two cycles,
+  because the verdict takes one end record per GCM beat. So does a beat whose
+  segment 1 holds the head of a clear completion that fills a row, or whose
+  first frame is cut short (specification section 12.4). Stream traffic is
+  taken at one beat per cycle.
 - Synthesis: spk_gcm misses 2,083 ps by 24 ps and the whole `spk_top` by
   139 ps, after two attempts each. spk_rx_router, spk_rx_stream,
   spk_tx_stream, spk_dma, spk_mmio, spk_cfg and spk_msix_err meet the clock
@@ -282,6 +284,5 @@ Weaknesses found by tests, probes or reading the design:
 - The mutant runner follows a row to its line by number and text, so a row
   whose line moved onto an identical line elsewhere must be followed by hand.
 - `spk_top.v` is long because it is wiring. `spk_tdi.v`, `spk_gcm.v`,
-  `spk_tx_stream.v`, `spk_rx_stream_dec.v`, `spk_rx_stream_in.v`,
-  `spk_rx_stream.v` and `spk_dma_tags.v` hold more than 600 lines and are not
+  `spk_tx_stream.v` and `spk_dma_tags.v` hold more than 600 lines and are not
   yet split.
