@@ -408,7 +408,8 @@ module spk_dma #(
       .FUNC_N(FUNC_N),
       .FUNC_W(FUNC_W),
       .TAG_N (TAG_N),
-      .TAG_W (TAG_W)
+      .TAG_W (TAG_W),
+      .WR_N  (2)
   ) u_rel (
       .clk           (clk),
       .rst           (rst),
@@ -429,9 +430,9 @@ module spk_dma #(
       .rd_row        (rd_row),
       .rd_grant      (rd_grant),
       .rd_data       (rd_data),
-      .wr_valid      (cb_wr_valid),
-      .wr_row        (cb_wr_row),
-      .wr_data       (cb_wr_data),
+      .wr_valid      ({cb_wr2_valid, cb_wr_valid}),
+      .wr_row        ({cb_wr2_row, cb_wr_row}),
+      .wr_data       ({cb_wr2_data, cb_wr_data}),
       .s_dma_rid     (s_dma_rid),
       .s_dma_rdata   (s_dma_rdata),
       .s_dma_rresp   (s_dma_rresp),
