@@ -9,7 +9,8 @@ import traceback
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from spk_model import Params, tlps, wire  # noqa: E402
+from cocotbext.pcie.core.tlp import TlpType  # noqa: E402
+from spk_model import Params, aer, tlps, wire  # noqa: E402
 from spk_model.endpoint import (RX, TX, Endpoint, mmio_read_plan,  # noqa: E402
                                 mmio_write_burst)
 from spk_model.host import Environment                         # noqa: E402
@@ -478,10 +479,180 @@ def completion_boundary():
     assert [d.accepted for d in results] == [True, True]
     for cuts in ([100], [64, 100], [4]):
         env, results = split_read(cuts)
-        assert [d.accepted for d in results] == [True] * (len(cuts) - 1) + [False], cuts
-        assert results[-1].reason == "unexpected completion"
-        assert env.dma_mrd_by_tag[5][1]["failed"] and not env.host_cpl
+        broken = len(cuts) - 1
+        assert [d.accepted for d in results] == [True] * broken + [False] * 2, cuts
+        assert results[broken].reason == "unexpected completion"
+        assert results[-1].reason == "after failure"
+        mrd = env.dma_mrd_by_tag[5][1]
+        assert mrd["failed"] and mrd["got"] == 256 and not env.host_cpl
         assert env.ep.cfg.aer[0].status == 1 << 16
+        env.r_done(mrd)
+        assert 5 not in env.dma_mrd_by_tag and env.failed_retired == {5}
+
+
+@case
+def failed_read_keeps_its_tag():
+    env = Environment(Params("large"), 7)
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    env.cpl_cuts = [100]
+    env.dma_read(3, 0, 0x4000, 4)
+    env.tx_mrd(tlps.mem_read(0, 0x4000, 256, 5), 0, None, 10)
+    env.submit(env.host_cpl_pop())
+    mrd = env.dma_mrd_by_tag[5][1]
+    # R beats of the failed read leave before the rest arrives
+    env.r_done(mrd)
+    assert 5 in env.dma_mrd_by_tag and mrd["got"] == 100
+    # a completion that disagrees with the bytes expected counts for nothing
+    rest = env.host_cpl[5][0]["tlp"]
+    wrong = tlps.completion(rest.completer_id, rest.requester_id, 5, tlps.CPL_SC, 64, 0x40,
+                            bytes(64))
+    env.submit(tlps.pack(wrong))
+    assert mrd["got"] == 100 and env.ep.cfg.aer[0].status == 1 << 16
+    env.submit(env.host_cpl_pop())
+    assert 5 not in env.dma_mrd_by_tag and env.failed_retired == {5}
+    # after retirement the tag is unknown again
+    env.submit(tlps.pack(wrong))
+    assert env.ep.cfg.aer[0].pointer == 16 and env.sent[env.next_id - 1]["disp"].reason \
+        == "unexpected completion"
+    env.dma_read(4, 0, 0x8000, 1)
+    env.tx_mrd(tlps.mem_read(0, 0x8000, 64, 5), 0, None, 20)
+    assert env.failed_reused == {5} and env.failed == 0
+
+
+def one_read(build="large", stream=None):
+    """Environment with one 256-byte DMA read of the PF outstanding as tag 5."""
+    env = Environment(Params(build), 9)
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    env.force_rcb = 64
+    env.dma_read(3, 0, 0x4000, 256 // env.p.bus_bytes)
+    env.tx_mrd(tlps.mem_read(0, 0x4000, 256, 5), 0, stream, 10)
+    return env, env.dma_mrd_by_tag[5][1]
+
+
+@case
+def completion_status_rules():
+    # CRS naming the read: unexpected, and the read fails and ends
+    env, mrd = one_read()
+    env.submit(env.host_cpl_take(5, status=tlps.CPL_CRS))
+    disp = env.sent[0]["disp"]
+    assert not disp.accepted and mrd["failed"] and mrd["ended"]
+    record = env.ep.cfg.aer[0]
+    assert record.status == 1 << 16 and record.header[1] >> 13 & 7 == tlps.CPL_CRS
+    env.r_done(mrd)
+    assert 5 not in env.dma_mrd_by_tag and not env.failed_retired
+
+    # reserved status: handled as UR, logged nowhere, header keeps the status
+    env, mrd = one_read()
+    data = env.host_cpl_take(5, status=tlps.CPL_UR)
+    env.submit(tlps.with_status(data, 0, 5))
+    assert env.sent[0]["disp"].accepted and mrd["failed"] and mrd["ended"]
+    assert env.ep.cfg.aer[0].status == 0
+    assert env.ep.cfg.funcs[0].status_err & aer.REC_MASTER_ABORT
+    env, mrd = one_read()
+    other = tlps.completion(0x0200, 0x0200, 0x33, tlps.CPL_UR, 4, 0)
+    env.submit(tlps.with_status(tlps.pack(other), 0, 7))
+    assert env.ep.cfg.aer[0].header[1] >> 13 & 7 == 7
+
+    # poisoned: logged as poisoned, not by status, bytes count
+    env, mrd = one_read()
+    item = env.host_cpl[5].pop(0)
+    item["tlp"].ep = 1
+    env.submit(env.protect(item["tlp"], None))
+    assert env.sent[0]["disp"].accepted and mrd["failed"] and mrd["got"] == 64
+    assert env.ep.cfg.aer[0].status == 1 << aer.POISON
+    while env.host_cpl:
+        env.submit(env.host_cpl_pop())
+    assert mrd["got"] == 256 and env.ep.cfg.aer[0].status == 1 << aer.POISON
+
+
+@case
+def other_types_and_messages():
+    env = Environment(Params("large"), 3)
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    ep = env.ep
+    io = tlps.pack(tlps.request(TlpType.IO_READ, 0, 0x1000, 7))
+    disp = ep.receive(io)
+    assert disp.action == "ur" and disp.completion.byte_count == 4
+    assert disp.credits == {"ph": 0, "pd": 0, "nph": 1, "npd": 0}
+    assert ep.cfg.aer[0].status == 1 << aer.UNSUP
+    locked = tlps.pack(tlps.request(TlpType.MEM_READ_LOCKED, 0, 0x80000106, 8, fbe=0xC))
+    disp = ep.receive(locked)
+    assert disp.completion.byte_count == 2 and disp.completion.lower_address == 0x04
+    atomic = tlps.pack(tlps.request(TlpType.FETCH_ADD, 0, 0x80000100, 9, bytes(8), fbe=0))
+    assert ep.receive(atomic).credits["npd"] == 1
+    vendor = tlps.message(0, tlps.MSG_VENDOR_1)
+    disp = ep.receive(vendor)
+    assert disp.action == "drop" and disp.credits["ph"] == 1
+    ep.cfg.aer[0].status = 0
+    ep.receive(vendor)
+    assert ep.cfg.aer[0].status == 0
+    ep.receive(tlps.message(0, 0x19))
+    assert ep.cfg.aer[0].status == 1 << aer.UNSUP
+    cpllk = tlps.completion(0x0200, 0x0200, 4, tlps.CPL_SC, 4, 0)
+    cpllk.fmt_type = TlpType.CPL_LOCKED
+    disp = env.submit(tlps.pack(cpllk))
+    assert ep.cfg.aer[0].status & 1 << aer.UNX_COMP
+    assert env.sent[0]["disp"].credits == {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
+
+    # a message on a stream passes the stream checks first
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.make_key(direction, 1, sub, 0, 0x40)
+            env.key_loaded(direction, 1, sub, 0)
+    assert ep.command(8, 0, 1, 0) == 0
+    message = tlps.message(0, 0x19)
+    sealed = env.protect_raw(message[:16], b"", 1, 0)
+    ep.cfg.aer[0].status = 0
+    assert ep.receive(sealed).reason == "msg" and ep.rx_next[(1, 0, 0)] == 0x41
+    assert ep.cfg.aer[0].status == 1 << aer.UNSUP
+
+
+@case
+def waits_end_when_the_design_says():
+    ep = Endpoint(Params("large"))
+    load_stream(ep, 2)
+    ep.command(8, 0, 2, 0)
+    ep.command(1, 3, 2, 0)
+    assert ep.command(2, 3, 0, 0, defer=True) == 0
+    assert ep.state[3] == 0 and not ep.bound[3] and ep.lockgen[3] == 0
+    assert ep.finish_wait() == 0 and ep.state[3] == 1 and ep.bound[3]
+    ep.command(3, 3, 0, 0)
+    assert ep.command(4, 3, 0, 0, defer=True) == 0
+    assert ep.state[3] == 2 and ep.fence[3] and ep.protection(3) == 2
+    assert ep.finish_wait() == 0 and ep.state[3] == 0 and not ep.fence[3]
+    # ERROR during the wait ends it with BAD_STATE
+    ep.command(1, 3, 2, 0)
+    ep.command(2, 3, 0, 0)
+    assert ep.command(5, 3, 0, 0, defer=True) == 0 and ep.fence[3]
+    ep.command(6, 3, 0, 0)
+    assert ep.finish_wait() == 1 and ep.state[3] == 3
+    assert ep.command(5, 3, 0, 0, defer=True) == 0 and ep.state[3] == 3
+    assert ep.finish_wait() == 0 and ep.state[3] == 0
+
+
+@case
+def completion_after_fencing_write():
+    # The router holds a completion behind the write that sends its function
+    # to ERROR, so in link order it meets the fence: no log, its bytes count.
+    env, mrd = one_read("small")
+    load = env.ep
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.make_key(direction, 0, sub, 0, 0x10)
+            env.key_loaded(direction, 0, sub, 0)
+    load.command(8, 0, 0, 0)
+    load.command(1, 0, 0, 0)
+    load.command(2, 0, 0, 0)
+    mrd["protection"] = None
+    env.submit(env.cfg_write(0, 0x10, 0xF, 0x70000000))
+    assert load.state[0] == 3
+    env.submit(env.host_cpl_pop())
+    disp = env.sent[env.next_id - 1]["disp"]
+    assert disp.reason == "fenced" and mrd["got"] == 64
+    assert not load.cfg.aer[0].status
 
 
 # ----------------------------------------------------------------------------

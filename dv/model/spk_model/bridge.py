@@ -133,11 +133,15 @@ def _cmd(args):
     op, f, s, k = (_int(a) for a in args[:4])
     busy = len(args) > 4 and args[4] == "busy"
     if busy and op in (1, 9):
+        env.cmd_status = 1
         return "1"
     _zeroized()
     before = list(env.ep.state)
     old_set = env.ep.tx_set[s] if s < env.p.stream_n else 0
-    status = env.ep.command(op, f, s, k)
+    status = env.ep.command(op, f, s, k, defer=True)
+    env.cmd_status = status
+    if env.ep.wait_cmd is not None:
+        env.waiting.add(f)
     env.ep.msix_service()
     # The fence is up when the command ends, and cmd_end starts its 8 cycles
     env.cmd_fenced = []
@@ -161,6 +165,18 @@ def _cmd(args):
     return "%d" % status
 
 
+def _cmd_done(args):
+    """CMD_STATUS busy has fallen: a waiting command takes effect. Returns the
+    status that the command must end with."""
+    wait = env.ep.wait_cmd
+    status = env.ep.finish_wait()
+    if status is not None:
+        env.cmd_status = status
+        env.waiting.discard(wait[1])
+        env.ep.msix_service()
+    return "%d" % getattr(env, "cmd_status", 0)
+
+
 def _cmd_end(args):
     """The last command has ended, so the fences it raised are up."""
     for g in env.cmd_fenced:
@@ -180,8 +196,16 @@ def _cpl_take(args):
     stream = _int(opts["stream"]) if "stream" in opts else None
     data = env.host_cpl_take(tag, bad_tag="bad_tag" in opts, stream=stream,
                              clear="clear" in opts, garbage="garbage" in opts,
-                             status=_int(opts["status"]) if "status" in opts else None)
+                             status=_int(opts["status"]) if "status" in opts else None,
+                             poison="poison" in opts)
     return _send(data)
+
+
+def _tags_seen(args):
+    """Read tags seen on MRds since the last 'tags_seen clear'."""
+    if args and args[0] == "clear":
+        env.tags_seen = set()
+    return "%d" % len(getattr(env, "tags_seen", ()))
 
 
 def _cfg_expect(args):
@@ -298,7 +322,7 @@ def _timeout(args):
             del env.host_cpl[tag]
             entry = env.dma_mrd_by_tag.get(tag)
             if entry is not None:
-                entry[1]["failed"] = True
+                entry[1]["failed"] = entry[1]["timed_out"] = True
             env.ep.log_error(f, aer.COMP_TIME, bytes(16))
     return "ok"
 
@@ -318,6 +342,11 @@ COMMANDS = {
     "msix_seen": lambda a: "%d" % getattr(env, "msix_seen", 0),
     "messages_seen": lambda a: "%d" % getattr(env, "messages_seen", 0),
     "cpl_bogus": lambda a: _send(env.completion_bogus(_int(a[0]), _int(a[1]))),
+    "other": lambda a: _send(env.other_tlp(a[0], _int(a[1]), _prot(a[2], _int(a[1])),
+                                           **{k: _int(v) for k, v in _opts(a[3:]).items()})),
+    "tags_failed": lambda a: "%d %d" % (len(env.failed_retired),
+                                        len(env.failed_retired & env.failed_reused)),
+    "tags_seen": _tags_seen,
     "doe_fw_rd": _doe_fw_rd,
     "doe_fw_wr": _doe_fw_wr,
     "doe_event": _doe_event,
@@ -326,6 +355,7 @@ COMMANDS = {
     "tx_exhaust": _tx_exhaust,
     "zeroized": _zeroized,
     "cmd_end": _cmd_end,
+    "cmd_done": _cmd_done,
     "tx_counts": lambda a: "%d %d" % (env.discards_of.get(_int(a[0]), 0),
                                       env.aborts_of.get(_int(a[0]), 0)),
     "init": _init,
@@ -346,6 +376,7 @@ COMMANDS = {
     "cpl_stash": lambda a: "%d" % env.stash_completions(_int(a[0])),
     "cpl_stale": lambda a: (lambda d: "none" if d is None else _send(d))(env.stale_pop()),
     "latency_table": lambda a: env.latency_table(),
+    "latency_label": lambda a: setattr(env, "latency_label", " ".join(a)) or "ok",
     "tx": lambda a: env.tx_tlp(bytes.fromhex(a[0]), _int(a[1])) or "ok",
     "mmio_w": _mmio_w,
     "mmio_b": lambda a: env.mmio_b() or "ok",

@@ -34,6 +34,8 @@ class Disposition:
         self.stream_fail = None       # (stream, cause)
         self.counted_discard = False
         self.plaintext = None
+        self.raw_status = None        # reserved completion status as received
+        self.credits = None           # receive credits when the TLP is not unpacked
 
 
 class Endpoint:
@@ -63,7 +65,7 @@ class Endpoint:
         self.msg_pending = set()
         self.messages = []
         self.msix_out = []
-        self.binding_until_done = {}
+        self.wait_cmd = None
 
     # ------------------------------------------------------------------------
     # Resets
@@ -306,7 +308,9 @@ class Endpoint:
     # ------------------------------------------------------------------------
     # Commands, assuming that a waiting command finds its function quiescent
     # ------------------------------------------------------------------------
-    def command(self, op, f, s, key_set):
+    def command(self, op, f, s, key_set, defer=False):
+        """Status of a command. With defer, LOCK, STOP and UNLOCK take effect
+        only at finish_wait(), when the design ends their wait."""
         n, sn = self.p.func_n, self.p.stream_n
         if op in (7, 12, 13, 14, 15):
             return ST_BAD_ARG
@@ -330,27 +334,19 @@ class Endpoint:
                 return ST_BAD_STATE
             if self.failed[self.stream_of[f]]:
                 return ST_BAD_STREAM
-            self.state[f] = LOCKED
-            self.bound[f] = True
-            self.lockgen[f] += 1
-            return ST_OK
+            return self.start_wait(op, f, defer)
         if op == OP_START:
             if self.state[f] != LOCKED:
                 return ST_BAD_STATE
             self.state[f] = RUN
             return ST_OK
-        if op == OP_STOP or (op == OP_UNLOCK and self.state[f] == LOCKED):
-            if self.state[f] not in (RUN, LOCKED):
+        if op in (OP_STOP, OP_UNLOCK):
+            if self.state[f] not in ((RUN, LOCKED) if op == OP_STOP else (LOCKED, ERROR)):
                 return ST_BAD_STATE
-            self.binding_until_done[f] = self.protection(f)
-            self.unbind_unlock(f)
-            return ST_OK
-        if op == OP_UNLOCK:
+            # STOP, and UNLOCK from CONFIG_LOCKED, fence the function while it drains
             if self.state[f] != ERROR:
-                return ST_BAD_STATE
-            self.binding_until_done[f] = self.protection(f)
-            self.unbind_unlock(f)
-            return ST_OK
+                self.fence[f] = True
+            return self.start_wait(op, f, defer)
         if op == OP_FAIL:
             if not self.bound[f] and self.state[f] != ERROR:
                 return ST_BAD_STATE
@@ -384,6 +380,31 @@ class Endpoint:
             self.zeroize_pending = True
             return ST_OK
         return ST_BAD_ARG
+
+    def start_wait(self, op, f, defer):
+        self.wait_cmd = (op, f, self.state[f])
+        if defer:
+            return ST_OK
+        return self.finish_wait()
+
+    def finish_wait(self):
+        """The waiting command has ended. ERROR or a function-level reset during
+        its wait ends it with BAD_STATE and changes nothing more."""
+        if self.wait_cmd is None:
+            return None
+        op, f, before = self.wait_cmd
+        self.wait_cmd = None
+        if op == OP_LOCK:
+            if self.state[f] != UNLOCKED or self.fence[f] or not self.assigned[f]:
+                return ST_BAD_STATE
+            self.state[f] = LOCKED
+            self.bound[f] = True
+            self.lockgen[f] += 1
+            return ST_OK
+        if before != ERROR and (self.state[f] == ERROR or self.flr_pending[f]):
+            return ST_BAD_STATE
+        self.unbind_unlock(f)
+        return ST_OK
 
     def flr_done(self, f):
         """A function-level reset has finished: registers to reset values."""
@@ -493,10 +514,19 @@ class Endpoint:
             return result
         if prefix is not None:
             fields, header, text, tag = wire.split(data)
-            tlp = tlps.unpack(header, text)
         else:
-            tlp = tlps.unpack(data[:4 * wire.header_dw(data)], data[4 * wire.header_dw(data):])
+            header, text = data[:4 * wire.header_dw(data)], data[4 * wire.header_dw(data):]
+        if tlps.other_class(header):
+            return self.receive_other(data, header, text, prefix)
+
+        # A reserved completion status is unpacked as UR, which is how it is handled
+        raw_status = None
+        if header[0] & 0x1F == 0x0A and header[6] >> 5 not in tlps.CPL_STATUSES:
+            raw_status = header[6] >> 5
+            header = tlps.with_status(header, 0, tlps.CPL_UR)
+        tlp = tlps.unpack(header, text)
         result = Disposition(tlp, prefix)
+        result.raw_status = raw_status
         k = tlps.kind(tlp)
 
         if prefix is not None:
@@ -546,10 +576,11 @@ class Endpoint:
         result.reason = "other type"
         return result
 
-    def stream_checks(self, data, prefix, result):
+    def stream_checks(self, data, prefix, result, header=None, target=None):
         s, sub, ks = prefix["stream"], prefix["sub"], prefix["key_set"]
-        header = tlps.header_bytes(result.tlp)
-        target = self.target_function(result.tlp)
+        if header is None:
+            header = logged_header(result)
+            target = self.target_function(result.tlp)
         if s >= self.p.stream_n or not self.active[s]:
             result.reason = "inactive stream"
             self.log_error(target, aer.IDE, header)
@@ -587,6 +618,63 @@ class Endpoint:
             return False
         result.plaintext = plain
         return True
+
+    def receive_other(self, data, header, text, prefix):
+        """Messages, I/O, locked and atomic requests, and CplLk. They take no
+        routing by interface state, and the router reports them at once."""
+        cls = tlps.other_class(header)
+        tlp = None if cls in ("msg", "vendor1") else tlps.unpack(header, text)
+        result = Disposition(tlp, prefix)
+        result.raw_header = bytes(header)
+        result.credits = tlps.raw_credits(header)
+        result.reason = cls
+        if prefix is not None and (prefix["reserved"] or prefix["sub"] == 3
+                                   or prefix["sub"] != tlps.raw_sub_stream(header)):
+            result.reason = "malformed prefix"
+            self.log_error(0, aer.MALF)
+            return result
+
+        # function named by the requester ID, or by the address
+        if cls == "cpllk":
+            f = int(tlp.requester_id) & 0xFF
+            target = f if f < self.p.func_n else None
+        elif tlp is not None:
+            target = self.cfg.route_address(tlp.address)
+        else:
+            target = None
+        poisoned = bool(header[2] & 0x40)
+        if cls == "cpllk":
+            self.log_error(target, aer.UNX_COMP, header)
+        elif cls != "vendor1" and not poisoned:
+            self.log_error(target, aer.UNSUP, header)
+
+        if prefix is not None:
+            if not self.stream_checks(data, prefix, result, header, target):
+                return result
+            if prefix["discard"]:
+                self.discard_count += 1
+                result.counted_discard = True
+                result.reason = "discard"
+                return result
+        if poisoned and cls not in ("cpllk", "vendor1"):
+            self.log_error(target, aer.POISON, header)
+        if cls not in ("io", "locked", "atomic"):
+            return result
+
+        # UR without data. Only a locked read is a memory read for its fields.
+        result.action = "ur"
+        result.func = target
+        completer = self.cfg.rid(target if target is not None else 0)
+        if cls == "locked":
+            count, lower = tlp.get_be_byte_count() or 1, tlp.address & 0x7F
+        else:
+            count, lower = 4, 0
+        result.completion = tlps.completion(completer, tlp.requester_id, tlp.tag, tlps.CPL_UR,
+                                            count, lower, attr=tlp.attr, tc=tlp.tc)
+        if cls == "locked":
+            result.completion.lower_alt = (tlp.address + tlp.get_first_be_offset()) & 0x7F
+        result.completion_stream = self.protection(target) if target is not None else None
+        return result
 
     def receive_config(self, tlp, prefix, result):
         f = tlp.completer_id.function | tlp.completer_id.device << 3
@@ -675,12 +763,6 @@ class Endpoint:
                     completer, tlp.requester_id, tlp.tag, tlps.CPL_UR,
                     tlp.get_be_byte_count() or 1, addr & 0x7F, attr=tlp.attr, tc=tlp.tc)
                 result.completion_stream = self.protection(f) if f is not None else None
-                # The model applies LOCK, STOP and UNLOCK when they are issued,
-                # but the design changes the binding only when the wait ends
-                if f in waiting and self.state[f] == LOCKED:
-                    result.completion_stream = None
-                elif f in waiting and f in self.binding_until_done:
-                    result.completion_stream = self.binding_until_done[f]
                 result.lower_alt = (addr + tlp.get_first_be_offset()) & 0x7F
             return result
 
@@ -737,6 +819,17 @@ class Endpoint:
             value.to_bytes(4 * tlp.length, "little"), attr=tlp.attr, tc=tlp.tc)
         result.completion_stream = self.protection(f)
         return result
+
+
+def logged_header(result):
+    """Header for the log: as received, so a reserved status stays visible."""
+    raw = getattr(result, "raw_header", None)
+    if raw is not None:
+        return raw
+    header = tlps.header_bytes(result.tlp)
+    if getattr(result, "raw_status", None) is not None:
+        header = tlps.with_status(header, 0, result.raw_status)
+    return header
 
 
 # ----------------------------------------------------------------------------

@@ -6,7 +6,7 @@ import random
 import sys
 
 from . import aer, tlps, wire
-from .endpoint import RX, TX, Endpoint
+from .endpoint import RX, TX, Endpoint, logged_header
 
 HOST_RID = 0x0000
 RESP_OKAY, RESP_SLVERR = 0, 2
@@ -66,6 +66,9 @@ class Environment:
         self.discards_of = {}
         self.aborts_of = {}
         self.cmd_fenced = []
+        self.failed_retired = set()
+        self.latency_label = ""
+        self.failed_reused = set()
 
     # ------------------------------------------------------------------------
     # Checking
@@ -119,22 +122,29 @@ class Environment:
         return tag
 
     def protect(self, tlp, stream, key_set=None, counter=None, bad_tag=False, discard=0,
-                sub=None):
-        """Wire bytes of a TLP, clear or sealed with the host's receive keys."""
-        if stream is None:
-            return tlps.pack(tlp)
-        if key_set is None:
-            key_set = self.host_set[stream]
+                sub=None, status=None):
+        """Wire bytes of a TLP, clear or sealed with the host's receive keys.
+        status rewrites the completion status, which reaches reserved values."""
+        header = tlps.header_bytes(tlp)
+        if status is not None:
+            header = tlps.with_status(header, 0, status)
+        payload = bytes(tlp.data) if tlp.has_data() else b""
         if sub is None:
             sub = tlps.sub_stream(tlp)
+        return self.protect_raw(header, payload, stream, sub, key_set, counter, bad_tag, discard)
+
+    def protect_raw(self, header, payload, stream, sub, key_set=None, counter=None,
+                    bad_tag=False, discard=0):
+        if stream is None:
+            return bytes(header) + bytes(payload)
+        if key_set is None:
+            key_set = self.host_set[stream]
         entry = self.key_table.get((RX, stream, sub, key_set))
         key = entry[0] if entry else bytes(32)
         if counter is None:
             counter = self.host_ctr.get((stream, sub, key_set), 0)
             self.host_ctr[(stream, sub, key_set)] = (counter + 1) & wire.CTR_MAX
-        payload = bytes(tlp.data) if tlp.has_data() else b""
-        sealed = wire.seal(key, stream, sub, key_set, counter, tlps.header_bytes(tlp), payload,
-                           discard)
+        sealed = wire.seal(key, stream, sub, key_set, counter, header, payload, discard)
         if bad_tag:
             sealed = sealed[:-1] + bytes([sealed[-1] ^ 0x01])
         return sealed
@@ -189,7 +199,10 @@ class Environment:
             self.completion_arrived(disp)
         self.note("send %d %s -> %s %s" % (ident, tlps.kind(tlp) if tlp else "bad",
                                            disp.action, disp.reason))
-        credits = tlps.credits(tlp) if tlp else {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
+        if disp.credits is not None:
+            credits = disp.credits
+        else:
+            credits = tlps.credits(tlp) if tlp else {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
         if disp.prefix is None and data[0] >> 5 == 4:
             credits = {"ph": 1, "pd": 0, "nph": 0, "npd": 0}
         return ident, credits
@@ -273,7 +286,7 @@ class Environment:
         disp = entry["disp"]
         if disp.tlp is not None:
             size = len(bytes(disp.tlp.data))
-            key = (tlps.kind(disp.tlp), size)
+            key = (tlps.kind(disp.tlp), size, self.latency_label)
             self.latency_size[key] = max(self.latency_size.get(key, 0), value)
         if self.latency_check and entry["timed"] and checked:
             self.check(value <= 24, "%s receive release took %d cycles" % (what, value))
@@ -299,6 +312,31 @@ class Environment:
         tlp = tlps.mem_write(HOST_RID, addr, data, fbe=fbe, lbe=lbe)
         tlp.ep = int(poison)
         return self.protect(tlp, stream, key_set, counter, bad_tag, discard)
+
+    def other_tlp(self, kind, f, stream=None, code=0x19, tag=None):
+        """A TLP outside the main request and completion path: a message, an I/O,
+        locked or atomic request of the host to function f, or a CplLk to f."""
+        tag = self.alloc_tag() if tag is None else tag
+        bar = self.ep.cfg.func_bar(f) + 0x100
+        if kind in ("msg", "vendor1"):
+            data = tlps.message(HOST_RID, tlps.MSG_VENDOR_1 if kind == "vendor1" else code,
+                                routing=3 if kind == "msg" else 4)
+            return self.protect_raw(data[:16], b"", stream, 0)
+        if kind == "cpllk":
+            tlp = tlps.completion(HOST_RID, self.ep.cfg.rid(f), tag, tlps.CPL_SC, 4, 0)
+            tlp.fmt_type = tlps.TlpType.CPL_LOCKED
+            return self.protect_raw(tlps.header_bytes(tlp), b"", stream, 2)
+        shapes = {
+            "io_rd": (tlps.TlpType.IO_READ, 0x1000, b"", 0xF),
+            "io_wr": (tlps.TlpType.IO_WRITE, 0x1004, bytes(range(4)), 0xF),
+            "mrdlk": (tlps.TlpType.MEM_READ_LOCKED, bar + 6, b"", 0xC),
+            "fetch_add": (tlps.TlpType.FETCH_ADD, bar, bytes(range(8)), 0),
+            "swap": (tlps.TlpType.SWAP, bar + 8, bytes(range(4)), 0),
+            "cas": (tlps.TlpType.CAS, bar + 16, bytes(range(16)), 0),
+        }
+        fmt_type, addr, data, fbe = shapes[kind]
+        tlp = tlps.request(fmt_type, HOST_RID, addr, tag, data, fbe=fbe)
+        return self.protect_raw(tlps.header_bytes(tlp), data, stream, 1)
 
     def completion_bogus(self, f, tag, stream=None):
         """A completion for a tag that no read of f left with."""
@@ -777,6 +815,10 @@ class Environment:
                                "MRd attr %d tc %d, expected zero" % (int(tlp.attr), int(tlp.tc)))
                     self.check(tlp.tag not in self.dma_mrd_by_tag,
                                "MRd tag %d reused while outstanding" % tlp.tag)
+                    if tlp.tag in self.failed_retired:
+                        self.failed_reused.add(tlp.tag)
+                    if hasattr(self, "tags_seen"):
+                        self.tags_seen.add(tlp.tag)
                     for w in record["writes_before"]:
                         self.check(not w["tlps"] or w.get("optional"),
                                    "MRd passed the MWr of a finished write")
@@ -871,15 +913,17 @@ class Environment:
                         record["lenient"] = True
 
     def host_cpl_take(self, tag, bad_tag=False, stream=None, clear=False, garbage=False,
-                      status=None):
+                      status=None, poison=False):
         item = self.host_cpl[tag][0] if tag is not None else self.last_taken
         if status is not None:
             # An error status ends the read, so the rest of its completions go
             tlp = item["tlp"]
             del self.host_cpl[tag]
-            ended = tlps.completion(tlp.completer_id, tlp.requester_id, tlp.tag, status,
+            known = status if status in tlps.CPL_STATUSES else tlps.CPL_UR
+            ended = tlps.completion(tlp.completer_id, tlp.requester_id, tlp.tag, known,
                                     tlp.byte_count, tlp.lower_address)
-            return self.protect(ended, None if clear else item["stream"])
+            prot = None if clear else (item["stream"] if stream is None else stream)
+            return self.protect(ended, prot, status=status)
         if tag is not None and not garbage:
             self.last_taken = item
             self.host_cpl[tag].pop(0)
@@ -890,6 +934,10 @@ class Environment:
             tlp = tlps.completion(tlp.completer_id, tlp.requester_id, tlp.tag, tlps.CPL_SC,
                                   tlp.byte_count, tlp.lower_address,
                                   bytes(self.rng.getrandbits(8) for _ in range(len(tlp.data))))
+        if poison:
+            tlp = tlps.completion(tlp.completer_id, tlp.requester_id, tlp.tag, tlps.CPL_SC,
+                                  tlp.byte_count, tlp.lower_address, bytes(tlp.data))
+            tlp.ep = 1
         prot = None if clear else (item["stream"] if stream is None else stream)
         return self.protect(tlp, prot, bad_tag=bad_tag)
 
@@ -905,55 +953,126 @@ class Environment:
         return self.protect(item["tlp"], item["stream"])
 
     def completion_arrived(self, disp):
-        """A completion sent to the block: decide whether its data may reach R."""
+        """A completion sent to the block: what it logs, whether its data may
+        reach R, and what it counts toward the retirement of its tag."""
         tlp = disp.tlp
+        status = tlp.status if disp.raw_status is None else disp.raw_status
+        func = int(tlp.requester_id) & 0xFF
+        header = logged_header(disp)
+        disp.accepted = False
+        disp.action = "drop"
         entry = self.dma_mrd_by_tag.get(tlp.tag)
-        ok = entry is not None
-        if ok:
+
+        # tag lookup: an outstanding tag of its function, with the read's protection
+        named = False
+        if entry is not None:
             record, mrd = entry
+            if func == record["func"]:
+                if mrd["protection"] is None:
+                    named = disp.prefix is None
+                else:
+                    named = disp.prefix is not None and disp.prefix["stream"] == mrd["protection"]
+        fenced = func < self.p.func_n and (self.ep.fence[func] or self.ep.state[func] == 3)
+
+        # Fenced, or after its read failed: dropped without logging. A completion
+        # that directly follows the configuration write that fenced its function
+        # is held for one cycle by the router, so it is taken here in link order.
+        if named and (fenced or mrd.get("failed")):
+            disp.reason = "fenced" if fenced else "after failure"
+            self.count_bytes(mrd, tlp)
+            self.retire(tlp.tag)
+            return
+
+        # CRS answers configuration requests only, so it is unexpected, and it
+        # still fails and ends a read that it names
+        if status == tlps.CPL_CRS:
+            disp.reason = "unexpected completion"
+            if named:
+                mrd["failed"] = mrd["ended"] = True
+            self.log_unexpected(func, header)
+            return
+
+        ok = False
+        if named:
             remaining = mrd["len"] - mrd.get("got", 0)
             next_addr = mrd["addr"] + mrd.get("got", 0)
-            if (int(tlp.requester_id) & 0xFF) != record["func"]:
-                ok = False
-            elif mrd["protection"] is None:
-                ok = disp.prefix is None
-            else:
-                ok = disp.prefix is not None and disp.prefix["stream"] == mrd["protection"]
-            if ok:
-                ok = tlp.byte_count == remaining and tlp.lower_address == next_addr & 0x7F
-            if ok:
-                f = record["func"]
-                ok = not self.ep.fence[f] and self.ep.state[f] != 3
-            # The root port splits a read only at its 64-byte completion boundary
-            if ok and tlp.status == tlps.CPL_SC and len(tlp.data) < remaining \
-                    and (next_addr + len(tlp.data)) % 64:
-                ok = False
-                mrd["failed"] = True
-                # the host sends nothing more for a read it split this way
-                self.host_cpl.pop(tlp.tag, None)
-        disp.accepted = ok
-        func = int(tlp.requester_id) & 0xFF
+            ok = tlp.byte_count == remaining and tlp.lower_address == next_addr & 0x7F
         if not ok:
-            disp.action = "drop"
             disp.reason = "unexpected completion"
-            if func < self.p.func_n and (self.ep.fence[func] or self.ep.state[func] == 3
-                                         or func in self.fenced_ever):
-                # Dropped silently while fenced, or a tag the fence orphaned
-                self.ep.cfg.aer[func].unknown = True
-            else:
-                self.ep.log_error(func, aer.UNX_COMP, tlps.header_bytes(tlp))
+            self.log_unexpected(func, header)
             return
-        record, mrd = entry
-        if tlp.status == tlps.CPL_UR:
-            self.ep.cfg.funcs[record["func"]].status_err |= aer.REC_MASTER_ABORT
-        elif tlp.status == tlps.CPL_CA:
-            self.ep.cfg.funcs[record["func"]].status_err |= aer.REC_TARGET_ABORT
+
+        # The root port splits a read only at its 64-byte completion boundary.
+        # The breaking completion's bytes count as arrived.
+        if status == tlps.CPL_SC and not tlp.ep and len(tlp.data) < remaining \
+                and (next_addr + len(tlp.data)) % 64:
+            disp.reason = "unexpected completion"
+            mrd["failed"] = True
+            self.count_bytes(mrd, tlp)
+            self.log_unexpected(func, header)
+            return
+
+        disp.accepted = True
+        disp.action = "cpl"
+        mrd["last_ident"] = disp.ident
+        if tlp.ep:
+            mrd["failed"] = True
+            mrd["got"] = mrd.get("got", 0) + len(tlp.data)
+            self.ep.log_error(func, aer.POISON, header)
+            return
+        if status in (tlps.CPL_UR, tlps.CPL_CA) or disp.raw_status is not None:
+            bit = aer.REC_TARGET_ABORT if status == tlps.CPL_CA else aer.REC_MASTER_ABORT
+            self.ep.cfg.funcs[func].status_err |= bit
+            mrd["failed"] = mrd["ended"] = True
+            return
         if not int(tlp.attr) & 2:
             mrd["pseq"] = self.posted_delivered
         mrd["got"] = mrd.get("got", 0) + len(tlp.data)
-        mrd["last_ident"] = disp.ident
-        if tlp.status != tlps.CPL_SC:
-            mrd["failed"] = True
+
+    def log_unexpected(self, func, header):
+        if func < self.p.func_n and (self.ep.fence[func] or self.ep.state[func] == 3
+                                     or func in self.fenced_ever):
+            # fenced, or a tag the fence orphaned: dropped silently
+            self.ep.cfg.aer[func].unknown = True
+        else:
+            self.ep.log_error(func, aer.UNX_COMP, header)
+
+    def count_bytes(self, mrd, tlp):
+        """A completion of a failed or orphaned read counts toward its tag when
+        its byte count and lower address agree with what the tag expects."""
+        got = mrd.get("got", 0)
+        if mrd.get("ended") or got >= mrd["len"]:
+            return
+        if tlp.byte_count == mrd["len"] - got and \
+                tlp.lower_address == (mrd["addr"] + got) & 0x7F:
+            mrd["got"] = got + len(tlp.data)
+
+    def tag_done(self, mrd, record):
+        """Every byte arrived or none expected. Timeouts, fences and resets hold
+        their tags for a time that the model does not follow, so they count as done."""
+        if not mrd.get("failed") or mrd.get("ended") or mrd.get("timed_out"):
+            return True
+        if record.get("lenient") or record["func"] in self.fenced_ever:
+            return True
+        return mrd.get("got", 0) >= mrd["len"]
+
+    def retire(self, tag):
+        entry = self.dma_mrd_by_tag.get(tag)
+        if entry is None:
+            return
+        record, mrd = entry
+        if not mrd.get("r_done") or not self.tag_done(mrd, record):
+            return
+        del self.dma_mrd_by_tag[tag]
+        if mrd.get("failed") and not mrd.get("ended"):
+            self.failed_retired.add(tag)
+
+    def r_done(self, mrd):
+        """The R beats of an MRd have left."""
+        if mrd["tag"] is None or mrd.get("r_done"):
+            return
+        mrd["r_done"] = True
+        self.retire(mrd["tag"])
 
     # ------------------------------------------------------------------------
     # DMA read data
@@ -994,14 +1113,13 @@ class Environment:
             lo = record["addr"] + beat * bb
             for mrd in record["mrds"]:
                 if mrd["tag"] is not None and lo + bb >= mrd["addr"] + mrd["len"] > lo:
-                    self.dma_mrd_by_tag.pop(mrd["tag"], None)
+                    self.r_done(mrd)
         self.check(bool(last) == (record["next_beat"] == record["beats"]),
                    "DMA RLAST on beat %d of %d" % (beat, record["beats"]))
         if record["next_beat"] == record["beats"]:
             queue.pop(0)
             for mrd in record["mrds"]:
-                if mrd["tag"] is not None:
-                    self.dma_mrd_by_tag.pop(mrd["tag"], None)
+                self.r_done(mrd)
 
     # ------------------------------------------------------------------------
     # Resets
@@ -1096,8 +1214,9 @@ class Environment:
         for value in self.latency_size.values():
             spread[value] = spread.get(value, 0) + 1
         worst = max(self.latency_size.items(), key=lambda item: item[1])
-        return "max %d (%s %d bytes) over %d sizes, cycles:count %s" % (
-            worst[1], worst[0][0], worst[0][1], len(self.latency_size),
+        kind, size, label = worst[0]
+        return "max %d (%s %d bytes%s) over %d cases, cycles:count %s" % (
+            worst[1], kind, size, " " + label if label else "", len(self.latency_size),
             " ".join("%d:%d" % (v, spread[v]) for v in sorted(spread)))
 
     def latency_summary(self):
