@@ -1,5 +1,5 @@
 // ============================================================================
-// spk_tb_tests_lock.svh : lock, fence and key-set cases, receive release sweep
+// spk_tb_tests_lock.svh : lock, fence and key-set cases
 // ============================================================================
 
 // ----------------------------------------------------------------------------
@@ -335,89 +335,6 @@ task automatic test_fence_write();
 endtask
 
 // ----------------------------------------------------------------------------
-// Receive release over every payload size, posted and completion
-// ----------------------------------------------------------------------------
-task automatic test_rx_latency();
-  enumerate(6);
-  set_mps(2, 1);
-  wait_idle();
-  stream_up(1);
-  bring_up(2, 1);
-
-  // one TLP at a time on an idle path, each checked against the limit
-  void'(py("set release_all 1"));
-  for (int nbytes = 4; nbytes <= 256; nbytes += 4) begin
-    host(stream_write(2, nbytes));
-    wait_idle(4000);
-  end
-
-  // A read of whole beats is aligned, so its completions split at 64-byte
-  // boundaries carry 64 to 256 bytes.
-  for (int nbytes = 64; nbytes <= 256; nbytes += 64) begin
-    void'(py($sformatf("set cpl_tail %0d", nbytes)));
-    dma_read(2, nbytes / (DATA_W / 8));
-    wait_idle(4000);
-  end
-  void'(py("set cpl_tail 0"));
-  void'(py("set release_all 0"));
-  $display("receive release by payload size: %s", py("latency_table"));
-endtask
-
-// ----------------------------------------------------------------------------
-// Completions split on and off the 64-byte read completion boundary
-// ----------------------------------------------------------------------------
-// One read per round is split at the cuts given, with reads of the PF in clear
-// and of VFs 2 and 3 on the stream in flight beside it. The model fails a read
-// whose completion leaves bytes to follow and ends off a 64-byte boundary, and
-// its host sends nothing more for that read.
-task automatic split_round(input int func, input int nbytes, input string cuts);
-  longint base;
-  void'(py("cpl_cuts"));
-  cpl_pump = 0;
-  dma_read(0, $urandom_range(1, 4), 1);
-  dma_read(3, $urandom_range(1, 4), 2);
-  dma_read(func == 0 ? 2 : 0, $urandom_range(1, 4), 3);
-  wait_cycles(300);
-
-  // one MRd for the whole read, so the cuts fall where they are meant to
-  void'(py({"cpl_cuts ", cuts}));
-  base = dma_address(8) & ~longint'(511);
-  u_dma.read(4, func, base, nbytes / (DATA_W / 8));
-  wait_cycles(300);
-  void'(py("cpl_cuts"));
-  cpl_pump = 1;
-  wait_idle(4000);
-  aer_check(func);
-endtask
-
-task automatic test_cpl_split();
-  string legal[8] = '{"64", "256", "64 128 192", "192", "64", "256", "64 320", "128 256 384"};
-  int legal_bytes[8] = '{64, 256, 256, 256, 256, 512, 512, 512};
-  string broken[10] = '{"4", "60", "100", "132", "196", "252", "64 100", "256 260",
-                        "64 128 160", "32"};
-  int broken_bytes[10] = '{64, 64, 256, 256, 256, 256, 256, 512, 512, 64};
-  enumerate(6);
-  stream_up(1);
-  bring_up(2, 1);
-  bring_up(3, 1);
-  void'(py("set latency_check 0"));
-
-  // split on the boundary: every byte arrives
-  foreach (legal[i]) split_round(i % 2 ? 2 : 0, legal_bytes[i], legal[i]);
-
-  // split off the boundary: SLVERR with zero data and an unexpected completion
-  foreach (broken[i]) split_round(i % 2 ? 2 : 0, broken_bytes[i], broken[i]);
-
-  // nothing logged beside the split reads, and every tag still in use
-  aer_check(3);
-  for (int n = 0; n < 2 * `SPK_TAG_N; n++) dma_read(n % 3 == 0 ? 0 : 2 + n % 2, 1);
-  wait_idle(40000);
-  check_stream_status(1);
-  check_if_status(2);
-  check_if_status(3);
-endtask
-
-// ----------------------------------------------------------------------------
 // Requests of a function refused while its LOCK waits for quiescence
 // ----------------------------------------------------------------------------
 task automatic test_lock_wait();
@@ -512,8 +429,6 @@ task automatic run_test_lock(input string name);
     "top-flr-reassign": test_flr_reassign();
     "top-fence-write": test_fence_write();
     "top-lock-wait": test_lock_wait();
-    "top-cpl-split": test_cpl_split();
-    "top-rx-latency", "top-rx-latency-small": test_rx_latency();
     default: run_test_fence(name);
   endcase
 endtask

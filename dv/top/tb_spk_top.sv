@@ -560,6 +560,8 @@ module tb;
       polls++;
     end while (status[0] && polls < timeout);
     check(!status[0], $sformatf("command %0d never ended", cmd_op));
+    // LOCK, STOP and UNLOCK take effect in the model when their wait ends
+    cmd_expected = py("cmd_done");
     check(status[7:4] == cmd_expected.atoi() && status[11:8] == cmd_op,
           $sformatf("command %0d ended with status %0d, expected %s", cmd_op, status[7:4],
                     cmd_expected));
@@ -689,13 +691,15 @@ module tb;
   `include "spk_tb_tests_lock.svh"
   `include "spk_tb_tests_msix.svh"
   `include "spk_tb_tests_fence.svh"
+  `include "spk_tb_tests_rx.svh"
 
   initial begin
     void'(spk_py($sformatf("0 init %s %0d", BUILD, seed)));
     wait_cycles(2);
     apply_reset();
     wait_zeroize();
-    run_test(test_name);
+    if (is_rx_test(test_name)) run_test_rx(test_name);
+    else run_test(test_name);
     wait_idle();
     check_credits_back();
     finish_test();

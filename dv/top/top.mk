@@ -17,7 +17,7 @@ TOP_TB_FILES += $(addprefix dv/checkers/,spk_apb_chk.sv spk_cfg_chk.sv spk_dma_c
 TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_perf.svh \
                 $(TOP_DIR)/spk_tb_tests_lock.svh $(TOP_DIR)/spk_tb_tests_fence.svh \
                 $(TOP_DIR)/spk_tb_bridge.c $(TOP_DIR)/spk_tb_opt.mk
-TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh
+TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv
 
@@ -111,6 +111,11 @@ TOP_CASES += \
     top-rx-latency:large:47:30000 \
     top-cpl-split:large:50:90000 \
     top-rx-latency-small:small:48:30000
+
+# Receive kinds and statuses, and mixed receive traffic at full rate
+TOP_CASES += \
+    top-rx-kinds:large:68:60000 \
+    top-rx-mixed:large:69:240000
 
 # MSI-X, AER and DOE cases. top-aer-timeout waits out one completion timeout.
 TOP_CASES += \

@@ -1,0 +1,309 @@
+// ============================================================================
+// spk_tb_tests_rx.svh : receive kinds, release, completion splits, full rate
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Receive beat monitor
+// ----------------------------------------------------------------------------
+// Credit class of the TLP that starts a segment: 0 posted, 1 non-posted,
+// 2 completion. CplLk counts as non-posted, as the cover points take it.
+function automatic int rx_class(input logic [255:0] segment);
+  int base;
+  logic [7:0] fmt_type;
+  base = (segment[7:0] == 8'h9E) ? 3 : 0;
+  fmt_type = segment[32*base+:8];
+  if (fmt_type[4:0] == 5'b01010) return 2;
+  if (fmt_type[4:3] == 2'b10 || (fmt_type[4:0] == 5'b00000 && fmt_type[6])) return 0;
+  return 1;
+endfunction
+
+int rx_pairs[3][3];
+longint rx_offered = 0;
+longint rx_refused = 0;
+
+always @(posedge clk) begin
+  if (!rst && !link_reset && s_rx_valid) begin
+    rx_offered++;
+    if (!s_rx_ready) rx_refused++;
+  end
+  if (!rst && s_rx_valid && s_rx_ready && SEG_N > 1 && &s_rx_sop)
+    rx_pairs[rx_class(s_rx_data[255:0])][rx_class(s_rx_data[256*(SEG_N-1)+:256])]++;
+end
+
+// A clear configuration read of one segment, so that the next TLP starts in segment 1
+task automatic rx_filler();
+  host("cfg_rd 0 0x00");
+endtask
+
+// Host completion, when a read waits for one
+task automatic rx_cpl(input string how = "");
+  string answer;
+  answer = py({"cpl_take ", how});
+  if (answer != "none" && answer != "error") u_link.push(answer);
+endtask
+
+// ----------------------------------------------------------------------------
+// Receive release over every payload size and start
+// ----------------------------------------------------------------------------
+// Posted writes of 4 to 256 bytes start at either DW of an 8-byte MMIO word
+// and in either segment of a beat. A DMA read is whole beats, so its single
+// completion carries one to four beats (eight in the small build), and it
+// starts at every beat offset of a 256-byte window and in either segment.
+task automatic test_rx_latency();
+  int beat_bytes, segments;
+  beat_bytes = DATA_W / 8;
+  segments = SEG_N;
+  enumerate(6);
+  set_mps(2, 1);
+  wait_idle();
+  stream_up(1);
+  bring_up(2, 1);
+
+  // one TLP at a time on an idle path, each checked against the limit
+  void'(py("set release_all 1"));
+  for (int seg = 0; seg < segments; seg++)
+    for (int dw = 0; dw < 2; dw++) begin
+      void'(py($sformatf("latency_label seg%0d+%0d", seg, 4 * dw)));
+      for (int nbytes = 4; nbytes <= 256; nbytes += 4) begin
+        int offset;
+        offset = (mmio_offset(2, nbytes + 8) & ~7) + 4 * dw;
+        if (seg != 0) rx_filler();
+        host($sformatf("mem_wr 2 %0d %0d o", offset, nbytes));
+        wait_idle(4000);
+      end
+    end
+
+  // one completion for the whole read, placed after a filler for segment 1
+  cpl_pump = 0;
+  for (int seg = 0; seg < segments; seg++)
+    for (int beats = 1; beats <= 256 / beat_bytes; beats++)
+      for (int start = 0; start < 256 / beat_bytes; start++) begin
+        longint addr;
+        addr = (longint'($urandom_range(1023)) << 12) + longint'(start * beat_bytes);
+        void'(py($sformatf("latency_label seg%0d+%0d", seg, start * beat_bytes)));
+        void'(py($sformatf("set cpl_tail %0d", beats * beat_bytes)));
+        u_dma.read($urandom_range(15), 2, addr, beats);
+        wait_cycles(120);
+        if (seg != 0) rx_filler();
+        rx_cpl();
+        wait_idle(4000);
+      end
+  cpl_pump = 1;
+  void'(py("set cpl_tail 0"));
+  void'(py("set release_all 0"));
+  $display("receive release by kind, payload size and start: %s", py("latency_table"));
+endtask
+
+// ----------------------------------------------------------------------------
+// Completions split on and off the 64-byte read completion boundary
+// ----------------------------------------------------------------------------
+// One read per round is split at the cuts given, with reads of the PF in clear
+// and of VFs 2 and 3 on the stream in flight beside it. A completion that
+// leaves bytes to follow and ends off a 64-byte boundary fails its read, and
+// the host still sends the rest, which is dropped without a log and retires
+// the tag.
+task automatic split_round(input int func, input int nbytes, input string cuts);
+  longint base;
+  void'(py("cpl_cuts"));
+  cpl_pump = 0;
+  dma_read(0, $urandom_range(1, 4), 1);
+  dma_read(3, $urandom_range(1, 4), 2);
+  dma_read(func == 0 ? 2 : 0, $urandom_range(1, 4), 3);
+  wait_cycles(300);
+
+  // one MRd for the whole read, so the cuts fall where they are meant to
+  void'(py({"cpl_cuts ", cuts}));
+  base = dma_address(8) & ~longint'(511);
+  u_dma.read(4, func, base, nbytes / (DATA_W / 8));
+  wait_cycles(300);
+  void'(py("cpl_cuts"));
+  cpl_pump = 1;
+  wait_idle(4000);
+  aer_check(func);
+endtask
+
+task automatic test_cpl_split();
+  string legal[8] = '{"64", "256", "64 128 192", "192", "64", "256", "64 320", "128 256 384"};
+  int legal_bytes[8] = '{64, 256, 256, 256, 256, 512, 512, 512};
+  string broken[10] = '{"4", "60", "100", "132", "196", "252", "64 100", "256 260",
+                        "64 128 160", "32"};
+  int broken_bytes[10] = '{64, 64, 256, 256, 256, 256, 256, 512, 512, 64};
+  string field[$];
+  int seen;
+  enumerate(6);
+  stream_up(1);
+  bring_up(2, 1);
+  bring_up(3, 1);
+  void'(py("set latency_check 0"));
+
+  // split on the boundary: every byte arrives
+  foreach (legal[i]) split_round(i % 2 ? 2 : 0, legal_bytes[i], legal[i]);
+
+  // split off the boundary: SLVERR with zero data, one unexpected completion
+  foreach (broken[i]) split_round(i % 2 ? 2 : 0, broken_bytes[i], broken[i]);
+  words(py("tags_failed"), field);
+  check(field[0].atoi() == $size(broken),
+        $sformatf("%0d of %0d failed reads retired their tags", field[0].atoi(),
+                  $size(broken)));
+
+  // Every tag is free again, so TAG_N reads held without completions take
+  // every tag, the failed reads' tags among them.
+  aer_check(3);
+  cpl_pump = 0;
+  void'(py("tags_seen clear"));
+  for (int n = 0; n < `SPK_TAG_N; n++) dma_read(n % 3 == 0 ? 0 : 2 + n % 2, 1);
+  wait_cycles(2000);
+  seen = py("tags_seen").atoi();
+  check(seen == `SPK_TAG_N, $sformatf("%0d of %0d tags in use with every tag wanted", seen,
+                                      `SPK_TAG_N));
+  words(py("tags_failed"), field);
+  check(field[1].atoi() == field[0].atoi(),
+        $sformatf("%0d of %0d tags of failed reads used again", field[1].atoi(),
+                  field[0].atoi()));
+  cpl_pump = 1;
+  wait_idle(40000);
+  check_stream_status(1);
+  check_if_status(2);
+  check_if_status(3);
+endtask
+
+// ----------------------------------------------------------------------------
+// Completion statuses, messages and the unsupported request types
+// ----------------------------------------------------------------------------
+// The PF and VF 1 are clear and VF 2 runs on stream 1. Each step is checked
+// in the AER registers of the function that must log it.
+task automatic rx_status_read(input int func, input string how);
+  cpl_pump = 0;
+  dma_read(func, $urandom_range(1, 4));
+  wait_cycles(300);
+  rx_cpl($sformatf("func=%0d %s", func, how));
+  cpl_pump = 1;
+  aer_check(func);
+endtask
+
+task automatic test_rx_kinds();
+  string requests[6] = '{"io_rd", "io_wr", "mrdlk", "fetch_add", "swap", "cas"};
+  enumerate(6);
+  stream_up(1);
+  bring_up(2, 1);
+  void'(py("set latency_check 0"));
+  void'(py("set rcb 64"));
+
+  // completions without data: UR on the stream, CRS and reserved statuses
+  rx_status_read(2, "status=1");
+  rx_status_read(2, "status=2");
+  rx_status_read(0, "status=2");
+  rx_status_read(0, "status=3");
+  rx_status_read(2, "status=5");
+  rx_status_read(1, "status=4");
+
+  // poisoned data, in clear and on the stream, then the rest of the read
+  rx_status_read(0, "poison");
+  rx_status_read(2, "poison");
+  rx_status_read(1, "poison");
+
+  // CplLk to a clear function and to the running one
+  host("other cpllk 1 c");
+  aer_check(1);
+  host("other cpllk 2 c tag=0x55");
+  aer_check(2);
+
+  // messages: vendor-defined type 1 is dropped silently, others log UR
+  host("other vendor1 0 c");
+  aer_check(0);
+  host("other msg 0 c");
+  aer_check(0);
+  host("other msg 2 1 code=0x20");
+  aer_check(0);
+  host("other vendor1 2 1");
+  aer_check(0);
+
+  // I/O, locked and atomic requests, each answered with UR
+  foreach (requests[i]) begin
+    host($sformatf("other %s %0d c", requests[i], i % 2));
+    aer_check(i % 2);
+  end
+  check_if_status(2);
+  check_stream_status(1);
+endtask
+
+// ----------------------------------------------------------------------------
+// Mixed receive traffic at full rate, two starts per beat
+// ----------------------------------------------------------------------------
+// The host queue is filled in bursts, so the link offers a beat in every cycle
+// that the credits allow. Completions of reads of the PF and VF 1 (clear) and
+// of VF 2 (stream 1) are interleaved with posted writes and reads of 4 to 256
+// bytes. A clear write of at most 20 bytes or a completion without data fits in
+// segment 0, so the next TLP can start in segment 1 of the same beat.
+task automatic rx_mixed_item(input int func);
+  string prot;
+  int nbytes;
+  prot = func == 2 ? "o" : "c";
+  nbytes = $urandom_range(3) == 0 ? 4 * $urandom_range(1, 5) : 4 * $urandom_range(1, 64);
+  case ($urandom_range(5))
+    0, 1: rx_cpl();
+    2: host($sformatf("mem_wr %0d %0d %0d c", func == 2 ? 0 : func,
+                      mmio_offset(func == 2 ? 0 : func, 20), 4 * $urandom_range(1, 5)));
+    3: host($sformatf("mem_wr %0d %0d %0d %s", func, mmio_offset(func, nbytes), nbytes, prot));
+    4: host($sformatf("mem_rd %0d %0d %0d %s", func, mmio_offset(func, nbytes), nbytes, prot));
+    default: rx_cpl($sformatf("func=%0d status=1", func == 2 ? 0 : func));
+  endcase
+endtask
+
+task automatic test_rx_mixed(input int rounds);
+  longint offered, refused;
+  enumerate(6);
+  for (int f = 0; f < 3; f++) set_mps(f, 1);
+  wait_idle();
+  stream_up(1);
+  bring_up(2, 1);
+  void'(py("set latency_check 0"));
+  u_mmio.latency_max = 2;
+  offered = rx_offered;
+  refused = rx_refused;
+
+  for (int round = 0; round < rounds; round++) begin
+    // reads outstanding, their completions held by the host
+    cpl_pump = 0;
+    for (int n = 0; n < 12; n++) dma_read(n % 3, $urandom_range(1, 4));
+    wait_cycles(400);
+
+    // one burst of everything
+    for (int n = 0; n < 60; n++) rx_mixed_item(n % 3);
+    cpl_pump = 1;
+    wait_idle(40000);
+  end
+
+  offered = rx_offered - offered;
+  refused = rx_refused - refused;
+  $display("receive beats offered %0d, refused %0d; two starts p/np/cpl first x second: %p",
+           offered, refused, rx_pairs);
+  check(refused == 0, $sformatf("%0d of %0d receive beats refused within the credits",
+                                refused, offered));
+  check(rx_pairs[0][2] != 0 && rx_pairs[2][0] != 0 && rx_pairs[2][1] != 0
+        && rx_pairs[2][2] != 0, $sformatf("a pair with a completion was never sent: %p",
+                                          rx_pairs));
+  check_if_status(2);
+  check_stream_status(1);
+endtask
+
+// ----------------------------------------------------------------------------
+// Test selection
+// ----------------------------------------------------------------------------
+function automatic bit is_rx_test(input string name);
+  case (name)
+    "top-rx-latency", "top-rx-latency-small", "top-cpl-split", "top-rx-kinds", "top-rx-mixed":
+    return 1;
+    default: return 0;
+  endcase
+endfunction
+
+task automatic run_test_rx(input string name);
+  case (name)
+    "top-rx-latency", "top-rx-latency-small": test_rx_latency();
+    "top-cpl-split": test_cpl_split();
+    "top-rx-kinds": test_rx_kinds();
+    "top-rx-mixed": test_rx_mixed(40);
+    default: check(0, $sformatf("unknown test %s", name));
+  endcase
+endtask
