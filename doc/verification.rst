@@ -95,8 +95,14 @@ top-lock-beat                                  Locked-field write beside a trust
 top-tag-fail                                   Tag failure on the third of four completions
 top-flr-reassign                               FLR with reads outstanding, function reassigned
 top-fence-write, top-fence-*                   Fences, scrub, discard and reset under traffic
-top-cpl-split                                  Read completion boundary
-top-rx-latency, top-rx-latency-small           Receive release latency
+top-cpl-split                                  Read completion boundary, the rest of a failed read and
+                                               the reuse of its tag
+top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start
+top-rx-status                                  Completion statuses, poisoned data, clear messages, I/O
+                                               and atomic requests, with their answers and logs
+top-rx-kinds                                   CplLk, MRdLk, a message on a stream, and the completions
+                                               after a poisoned one
+top-rx-mixed                                   Mixed receive traffic at full rate, two starts per beat
 top-perf-*                                     Throughput and latency targets
 top-msix, top-msix-small, top-msix-burst       MSI-X table, PBA, masking and messages
 top-aer, top-aer-timeout                       AER logging, messages and completion timeout
@@ -121,6 +127,26 @@ FLR with reads outstanding, completions after the      c_rx_flr_vf, c_error_flr 
 function is reassigned
 =====================================================  ==============================  ==========================
 
+The receive sweeps and the full-rate test are shaped by the rules below.
+
+- top-rx-latency sends posted writes of every size from 4 to 256 bytes in
+  steps of 4, at both DW offsets of an 8-byte MMIO word and starting in each
+  segment of a beat, one at a time on an idle path. A DMA read is whole beats
+  and its completions split only at 64-byte boundaries, so each read is
+  answered with one completion of one to four beats (eight in the small
+  build), at every beat offset of a 256-byte window and in each segment. The
+  worst release is printed with its kind, size and start.
+- top-cpl-split sends the rest of every read that a completion broke off the
+  64-byte boundary. The rest is dropped without a log, the read ends with
+  SLVERR, and afterwards TAG_N reads held without completions must take every
+  tag, those of the failed reads included.
+- top-rx-mixed fills the link queue in bursts of completions, posted writes
+  and reads of 4 to 256 bytes, clear and on a stream. Only a clear TLP of at
+  most 8 DW fits in segment 0 beside a second start, which is a write of up to
+  20 bytes, a read, or a completion without data (UR status). The test fails
+  on any beat refused while the credits allow it to be offered, and on a pair
+  with a completion that it never sent.
+
 5 Cover points
 ==============
 
@@ -144,13 +170,13 @@ Cover point                   Event                                             
 ============================  =========================================================================================================  ==============================================================
 c_rx_two_starts_p_p           Two TLP starts in one beat, posted then posted (large build)                                               top-msix-burst, top-msix, top-mmio-clear and 5 more
 c_rx_two_starts_p_np          Two starts, posted then non-posted                                                                         top-doe, top-link-reset, top-mmio-clear and 4 more
-c_rx_two_starts_p_cpl         Two starts, posted then completion                                                                         none, waived
+c_rx_two_starts_p_cpl         Two starts, posted then completion                                                                         top-rx-mixed
 c_rx_two_starts_np_p          Two starts, non-posted then posted                                                                         top-mmio-clear, top-credits, top-keyset-beat and 6 more
 c_rx_two_starts_np_np         Two starts, non-posted then non-posted                                                                     top-doe, top-enum, top-aer and 31 more
 c_rx_two_starts_np_cpl        Two starts, non-posted then completion                                                                     top-fence-write, top-random-2
-c_rx_two_starts_cpl_p         Two starts, completion then posted                                                                         none, waived
-c_rx_two_starts_cpl_np        Two starts, completion then non-posted                                                                     none, waived
-c_rx_two_starts_cpl_cpl       Two starts, completion then completion                                                                     none, waived
+c_rx_two_starts_cpl_p         Two starts, completion then posted                                                                         top-rx-mixed
+c_rx_two_starts_cpl_np        Two starts, completion then non-posted                                                                     top-rx-mixed
+c_rx_two_starts_cpl_cpl       Two starts, completion then completion                                                                     top-rx-mixed
 c_rx_end_and_start            A TLP ends in segment 0 and another starts in segment 1                                                    top-random, top-random-2, top-dma-clear and 19 more
 c_rx_mwr_clear                MWr in clear                                                                                               top-msix-burst, top-mmio-clear, top-credits and 11 more
 c_rx_mwr_stream               MWr on a stream                                                                                            top-perf-mixed, top-keyset-beat, top-fence-write and 18 more
@@ -159,17 +185,17 @@ c_rx_mrd_stream               MRd on a stream                                   
 c_rx_cfgrd                    CfgRd (always clear)                                                                                       top-doe, top-enum, top-aer and 9 more
 c_rx_cfgwr                    CfgWr (always clear)                                                                                       top-doe, top-aer, top-perf-events and 31 more
 c_rx_cpl_clear                Cpl in clear                                                                                               top-aer
-c_rx_cpl_stream               Cpl on a stream                                                                                            none, waived
+c_rx_cpl_stream               Cpl on a stream                                                                                            top-rx-status
 c_rx_cpld_clear               CplD in clear                                                                                              top-random, top-random-2, top-dma-clear and 10 more
 c_rx_cpld_stream              CplD on a stream                                                                                           top-perf-events, top-perf-mixed, top-random and 18 more
-c_rx_msg_clear                Message in clear                                                                                           none, waived
-c_rx_msg_stream               Message on a stream                                                                                        none, waived
-c_rx_unsupported              A clear TLP of a type outside the list above (I/O, atomic, locked read)                                    none, waived
+c_rx_msg_clear                Message in clear                                                                                           top-rx-status
+c_rx_msg_stream               Message on a stream                                                                                        top-rx-kinds
+c_rx_unsupported              A clear TLP of a type outside the list above (I/O, atomic, locked read)                                    top-rx-status, top-rx-kinds
 c_rx_cpl_sc                   A completion with Successful Completion status                                                             top-perf-events, top-perf-mixed, top-random and 21 more
-c_rx_cpl_ur                   A completion with UR status                                                                                top-aer
-c_rx_cpl_crs                  A completion with CRS status                                                                               none, waived
-c_rx_cpl_ca                   A completion with CA status                                                                                top-aer
-c_rx_cpl_poisoned             A poisoned CplD                                                                                            none, waived
+c_rx_cpl_ur                   A completion with UR status                                                                                top-aer, top-rx-status, top-rx-mixed
+c_rx_cpl_crs                  A completion with CRS status                                                                               top-rx-status
+c_rx_cpl_ca                   A completion with CA status                                                                                top-aer, top-rx-status
+c_rx_cpl_poisoned             A poisoned CplD                                                                                            top-rx-status, top-rx-kinds
 c_rx_counter_max              A stream TLP that carries the all-ones counter                                                             top-counter-max
 c_rx_keyset_switch_beat       A stream TLP ends in segment 0 and the next TLP of its stream starts in segment 1 under the other key set  top-keyset-beat
 c_rx_cfgwr_beside_stream_mwr  A CfgWr and a stream MWr to the same function start in one beat                                            top-lock-beat, top-special

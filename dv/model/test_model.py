@@ -480,9 +480,9 @@ def completion_boundary():
     for cuts in ([100], [64, 100], [4]):
         env, results = split_read(cuts)
         broken = len(cuts) - 1
-        assert [d.accepted for d in results] == [True] * broken + [False] * 2, cuts
+        assert [d.accepted for d in results[:broken + 1]] == [True] * broken + [False], cuts
         assert results[broken].reason == "unexpected completion"
-        assert results[-1].reason == "after failure"
+        assert all(d.reason == "after failure" for d in results[broken + 1:])
         mrd = env.dma_mrd_by_tag[5][1]
         assert mrd["failed"] and mrd["got"] == 256 and not env.host_cpl
         assert env.ep.cfg.aer[0].status == 1 << 16
@@ -509,8 +509,10 @@ def failed_read_keeps_its_tag():
                             bytes(64))
     env.submit(tlps.pack(wrong))
     assert mrd["got"] == 100 and env.ep.cfg.aer[0].status == 1 << 16
-    env.submit(env.host_cpl_pop())
+    while env.host_cpl:
+        env.submit(env.host_cpl_pop())
     assert 5 not in env.dma_mrd_by_tag and env.failed_retired == {5}
+    assert env.failed_retirements == 1
     # after retirement the tag is unknown again
     env.submit(tlps.pack(wrong))
     assert env.ep.cfg.aer[0].pointer == 16 and env.sent[env.next_id - 1]["disp"].reason \

@@ -129,6 +129,7 @@ task automatic test_cpl_split();
                         "64 128 160", "32"};
   int broken_bytes[10] = '{64, 64, 256, 256, 256, 256, 256, 512, 512, 64};
   string field[$];
+  string waited;
   int seen;
   enumerate(6);
   stream_up(1);
@@ -145,6 +146,8 @@ task automatic test_cpl_split();
   check(field[0].atoi() == $size(broken),
         $sformatf("%0d of %0d failed reads retired their tags", field[0].atoi(),
                   $size(broken)));
+  waited = py("idle");
+  check(waited == "idle", $sformatf("model still waits for %s", waited));
 
   // Every tag is free again, so TAG_N reads held without completions take
   // every tag, the failed reads' tags among them.
@@ -157,9 +160,9 @@ task automatic test_cpl_split();
   check(seen == `SPK_TAG_N, $sformatf("%0d of %0d tags in use with every tag wanted", seen,
                                       `SPK_TAG_N));
   words(py("tags_failed"), field);
-  check(field[1].atoi() == field[0].atoi(),
-        $sformatf("%0d of %0d tags of failed reads used again", field[1].atoi(),
-                  field[0].atoi()));
+  check(field[2].atoi() == field[1].atoi(),
+        $sformatf("%0d of %0d tags of failed reads used again", field[2].atoi(),
+                  field[1].atoi()));
   cpl_pump = 1;
   wait_idle(40000);
   check_stream_status(1);
@@ -172,24 +175,29 @@ endtask
 // ----------------------------------------------------------------------------
 // The PF and VF 1 are clear and VF 2 runs on stream 1. Each step is checked
 // in the AER registers of the function that must log it.
-task automatic rx_status_read(input int func, input string how);
+task automatic rx_status_read(input int func, input string how, input int beats = 0);
   cpl_pump = 0;
-  dma_read(func, $urandom_range(1, 4));
+  dma_read(func, beats != 0 ? beats : $urandom_range(1, 4));
   wait_cycles(300);
   rx_cpl($sformatf("func=%0d %s", func, how));
   cpl_pump = 1;
   aer_check(func);
 endtask
 
-task automatic test_rx_kinds();
-  string requests[6] = '{"io_rd", "io_wr", "mrdlk", "fetch_add", "swap", "cas"};
+task automatic rx_kinds_setup();
   enumerate(6);
   stream_up(1);
   bring_up(2, 1);
   void'(py("set latency_check 0"));
   void'(py("set rcb 64"));
+endtask
 
-  // completions without data: UR on the stream, CRS and reserved statuses
+// Completion statuses, poisoned data, messages in the clear, I/O and atomic requests
+task automatic test_rx_status();
+  string requests[5] = '{"io_rd", "io_wr", "fetch_add", "swap", "cas"};
+  rx_kinds_setup();
+
+  // completions without data: UR on the stream, CRS, CA and reserved statuses
   rx_status_read(2, "status=1");
   rx_status_read(2, "status=2");
   rx_status_read(0, "status=2");
@@ -197,32 +205,53 @@ task automatic test_rx_kinds();
   rx_status_read(2, "status=5");
   rx_status_read(1, "status=4");
 
-  // poisoned data, in clear and on the stream, then the rest of the read
-  rx_status_read(0, "poison");
-  rx_status_read(2, "poison");
-  rx_status_read(1, "poison");
-
-  // CplLk to a clear function and to the running one
-  host("other cpllk 1 c");
-  aer_check(1);
-  host("other cpllk 2 c tag=0x55");
-  aer_check(2);
+  // poisoned data of a one-completion read, in clear and on the stream
+  rx_status_read(0, "poison", 1);
+  rx_status_read(2, "poison", 1);
+  rx_status_read(1, "poison", 1);
 
   // messages: vendor-defined type 1 is dropped silently, others log UR
   host("other vendor1 0 c");
   aer_check(0);
   host("other msg 0 c");
   aer_check(0);
+  host("other msg 1 c code=0x20");
+  aer_check(0);
+
+  // I/O and atomic requests, each answered with UR
+  foreach (requests[i]) begin
+    host($sformatf("other %s %0d c", requests[i], i % 2));
+    aer_check(i % 2);
+  end
+  check_if_status(2);
+  check_stream_status(1);
+endtask
+
+// Locked TLPs, a message on a stream and the rest of a poisoned read
+task automatic test_rx_kinds();
+  rx_kinds_setup();
+
+  // CplLk, logged in the function its requester ID names, and no credit taken
+  host("other cpllk 1 c");
+  aer_check(1);
+  host("other cpllk 2 c tag=0x55");
+  aer_check(2);
+
+  // MRdLk answered with UR as a Cpl
+  host("other mrdlk 0 c");
+  aer_check(0);
+  host("other mrdlk 1 c");
+  aer_check(1);
+
+  // a message on a stream passes its checks and logs UR in the PF
   host("other msg 2 1 code=0x20");
   aer_check(0);
   host("other vendor1 2 1");
   aer_check(0);
 
-  // I/O, locked and atomic requests, each answered with UR
-  foreach (requests[i]) begin
-    host($sformatf("other %s %0d c", requests[i], i % 2));
-    aer_check(i % 2);
-  end
+  // the completions after a poisoned one are dropped without a log
+  rx_status_read(0, "poison", 4);
+  rx_status_read(2, "poison", 4);
   check_if_status(2);
   check_stream_status(1);
 endtask
@@ -292,7 +321,8 @@ endtask
 // ----------------------------------------------------------------------------
 function automatic bit is_rx_test(input string name);
   case (name)
-    "top-rx-latency", "top-rx-latency-small", "top-cpl-split", "top-rx-kinds", "top-rx-mixed":
+    "top-rx-latency", "top-rx-latency-small", "top-cpl-split", "top-rx-status", "top-rx-kinds",
+        "top-rx-mixed":
     return 1;
     default: return 0;
   endcase
@@ -302,6 +332,7 @@ task automatic run_test_rx(input string name);
   case (name)
     "top-rx-latency", "top-rx-latency-small": test_rx_latency();
     "top-cpl-split": test_cpl_split();
+    "top-rx-status": test_rx_status();
     "top-rx-kinds": test_rx_kinds();
     "top-rx-mixed": test_rx_mixed(40);
     default: check(0, $sformatf("unknown test %s", name));

@@ -108,14 +108,15 @@ TOP_CASES += \
     top-flr-reassign:large:45:300000 \
     top-fence-write:large:46:12000 \
     top-lock-wait:large:49:13000 \
-    top-rx-latency:large:47:30000 \
+    top-rx-latency:large:47:120000 \
     top-cpl-split:large:50:90000 \
-    top-rx-latency-small:small:48:30000
+    top-rx-latency-small:small:48:120000
 
 # Receive kinds and statuses, and mixed receive traffic at full rate
 TOP_CASES += \
-    top-rx-kinds:large:68:60000 \
-    top-rx-mixed:large:69:240000
+    top-rx-status:large:68:40000 \
+    top-rx-kinds:large:70:20000 \
+    top-rx-mixed:large:69:120000
 
 # MSI-X, AER and DOE cases. top-aer-timeout waits out one completion timeout.
 TOP_CASES += \

@@ -23,7 +23,7 @@ class Environment:
         self.now = 0
         self.passed = 0
         self.failed = 0
-        self.quiet = True
+        self.quiet = not os.environ.get("SPK_MODEL_NOTES")
         self.key_table = {}
         self.host_ctr = {}
         self.host_set = [0] * params.stream_n
@@ -67,6 +67,7 @@ class Environment:
         self.aborts_of = {}
         self.cmd_fenced = []
         self.failed_retired = set()
+        self.failed_retirements = 0
         self.latency_label = ""
         self.failed_reused = set()
 
@@ -161,7 +162,7 @@ class Environment:
         # The sweep of every payload size waits for an idle path before each TLP
         timed = self.release_all or (
             self.in_link == 0 and not self.mmio_writes and not self.mmio_reads
-            and (disp.prefix is None or len(bytes(disp.tlp.data)) <= 4))
+            and (disp.prefix is None or disp.tlp is None or len(bytes(disp.tlp.data)) <= 4))
         self.in_link += 1
         by_write = []
         if disp.tlp is not None and tlps.kind(disp.tlp) == "cfgwr":
@@ -856,7 +857,8 @@ class Environment:
             pieces.append((end - self.cpl_tail, end))
             pos = end
         elif self.cpl_cuts:
-            for cut in [c for c in self.cpl_cuts if c < mrd["len"]] + [mrd["len"]]:
+            # the rest after the last cut splits as the root port splits it
+            for cut in [c for c in self.cpl_cuts if c < mrd["len"]]:
                 pieces.append((pos, mrd["addr"] + cut))
                 pos = mrd["addr"] + cut
         while pos < end:
@@ -1066,6 +1068,8 @@ class Environment:
         del self.dma_mrd_by_tag[tag]
         if mrd.get("failed") and not mrd.get("ended"):
             self.failed_retired.add(tag)
+            self.failed_retirements += 1
+        self.note("tag %#x retired%s" % (tag, " after failure" if mrd.get("failed") else ""))
 
     def r_done(self, mrd):
         """The R beats of an MRd have left."""
