@@ -98,10 +98,10 @@ top-fence-write, top-fence-*                   Fences, scrub, discard and reset 
 top-cpl-split                                  Read completion boundary, the rest of a failed read and
                                                the reuse of its tag
 top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start
-top-rx-status                                  Completion statuses, poisoned data, clear messages, I/O
-                                               and atomic requests, with their answers and logs
-top-rx-kinds                                   CplLk, MRdLk, a message on a stream, and the completions
-                                               after a poisoned one
+top-rx-status                                  Completion statuses, poisoned data, clear messages and
+                                               I/O requests, with their answers and logs
+top-rx-kinds                                   Atomic requests, CplLk, MRdLk, a message on a stream, and
+                                               the completions after a poisoned one
 top-rx-mixed                                   Mixed receive traffic at full rate, two starts per beat
 top-perf-*                                     Throughput and latency targets
 top-msix, top-msix-small, top-msix-burst       MSI-X table, PBA, masking and messages

@@ -192,9 +192,8 @@ task automatic rx_kinds_setup();
   void'(py("set rcb 64"));
 endtask
 
-// Completion statuses, poisoned data, messages in the clear, I/O and atomic requests
+// Completion statuses, poisoned data, messages in the clear, I/O requests
 task automatic test_rx_status();
-  string requests[5] = '{"io_rd", "io_wr", "fetch_add", "swap", "cas"};
   rx_kinds_setup();
 
   // completions without data: UR on the stream, CRS, CA and reserved statuses
@@ -218,18 +217,25 @@ task automatic test_rx_status();
   host("other msg 1 c code=0x20");
   aer_check(0);
 
-  // I/O and atomic requests, each answered with UR
-  foreach (requests[i]) begin
-    host($sformatf("other %s %0d c", requests[i], i % 2));
-    aer_check(i % 2);
-  end
+  // I/O requests, which hit no BAR, each answered with UR by the PF
+  host("other io_rd 0 c");
+  aer_check(0);
+  host("other io_wr 0 c");
+  aer_check(0);
   check_if_status(2);
   check_stream_status(1);
 endtask
 
-// Locked TLPs, a message on a stream and the rest of a poisoned read
+// Locked and atomic TLPs, a message on a stream and the rest of a poisoned read
 task automatic test_rx_kinds();
+  string atomics[3] = '{"fetch_add", "swap", "cas"};
   rx_kinds_setup();
+
+  // atomic requests, answered with UR by the function whose BAR they hit
+  foreach (atomics[i]) begin
+    host($sformatf("other %s %0d c", atomics[i], i % 2));
+    aer_check(i % 2);
+  end
 
   // CplLk, logged in the function its requester ID names, and no credit taken
   host("other cpllk 1 c");

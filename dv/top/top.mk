@@ -110,7 +110,7 @@ TOP_CASES += \
     top-lock-wait:large:49:13000 \
     top-rx-latency:large:47:120000 \
     top-cpl-split:large:50:90000 \
-    top-rx-latency-small:small:48:120000
+    top-rx-latency-small:small:48:100000
 
 # Receive kinds and statuses, and mixed receive traffic at full rate
 TOP_CASES += \
