@@ -149,8 +149,8 @@ def _cmd(args):
     # STOP, and UNLOCK from CONFIG_LOCKED, raise the fence while queued TLPs drain
     if op in (4, 5) and status == 0 and before[f] in (1, 2):
         env.function_fenced(f)
-    if op == 10 and status == 0 and old_set != k:
-        env.switch[s] = (old_set, k)
+    if op == 10 and status == 0:
+        env.keyset_issued(s, old_set, k)
     if op == 9 and status == 0:
         env.stream_cleared(s)
     # Counters stay until new keys are loaded, because every TLP after the
@@ -311,7 +311,30 @@ def _aer_event(args):
     return "%d" % value
 
 
+# Events of the random test whose outcome the model predicts
+RANDOM_KINDS = ("locked_write", "flr_locked", "mmio_slverr", "ur_completion", "ca_completion",
+                "rst")
+
+
+def _keyset_settled(args):
+    env.keyset_settled(_int(args[0]))
+    return "ok"
+
+
+def _tx_fail(args):
+    env.tx_stream_failed(_int(args[0]), _int(args[1]))
+    return "ok"
+
+
+def _rx_race_lost(args):
+    return "%d" % env.rx_key_race_lost(_int(args[0]), [_int(a) for a in args[1:]])
+
+
 COMMANDS = {
+    "random_kinds": lambda a: " ".join(RANDOM_KINDS),
+    "keyset_settled": _keyset_settled,
+    "tx_fail": _tx_fail,
+    "rx_race_lost": _rx_race_lost,
     "aer_event": _aer_event,
     "timeout": _timeout,
     "msix": _msix,

@@ -66,6 +66,8 @@ class Environment:
         self.discards_of = {}
         self.aborts_of = {}
         self.cmd_fenced = []
+        self.tx_gens = {}
+        self.tx_used = set()
 
     # ------------------------------------------------------------------------
     # Checking
@@ -101,6 +103,7 @@ class Environment:
             self.host_ctr[(s, sub, key_set)] = counter
         else:
             self.tx_next[(s, sub, key_set)] = counter
+            self.tx_generation(s, sub, key_set, key, counter)
 
     def stream_cleared(self, s):
         self.exhausted.discard(s)
@@ -109,6 +112,100 @@ class Environment:
                 self.host_ctr.pop((s, sub, ks), None)
                 self.tx_next.pop((s, sub, ks), None)
         self.host_set[s] = 0
+
+    # ------------------------------------------------------------------------
+    # Transmit keys, counters and key-set switches
+    # ------------------------------------------------------------------------
+    def tx_generation(self, s, sub, key_set, key, counter):
+        """A transmit key loaded. The key it replaces stays, since TLPs admitted
+        with it before the load started still leave under it."""
+        gens = self.tx_gens.setdefault((s, sub, key_set), [])
+        gens.append({"key": bytes(key), "next": counter})
+
+    def tx_seal(self, data, prefix):
+        """Key of a stream TLP at m_tx, or None. The TLP must open under one key
+        loaded for its stream, sub-stream and key set, carry the next counter of
+        that key, and use a key and counter pair not seen before."""
+        s, sub, ks, counter = prefix["stream"], prefix["sub"], prefix["key_set"], prefix["counter"]
+        gens = self.tx_gens.get((s, sub, ks), [])
+        if not self.check(gens, "tx TLP on stream %d sub %d set %d without a key"
+                          % (s, sub, ks)):
+            return None
+        opened = None
+        for gen in reversed(gens):
+            if wire.open_tlp(gen["key"], data)[2] is not None:
+                opened = gen
+                break
+        if not self.check(opened is not None, "tx tag failure on stream %d sub %d set %d "
+                          "counter %#x" % (s, sub, ks, counter)):
+            return None
+        age = len(gens) - 1 - gens.index(opened)
+        self.check(counter == opened["next"],
+                   "tx counter on stream %d sub %d set %d is %#x, expected %#x (key %d loads old)"
+                   % (s, sub, ks, counter, opened["next"], age))
+        self.check((opened["key"], counter) not in self.tx_used,
+                   "tx counter %#x used twice with one key on stream %d sub %d set %d"
+                   % (counter, s, sub, ks))
+        self.tx_used.add((opened["key"], counter))
+        opened["next"] = counter + 1
+        if age == 0 and (s, sub, ks) in self.tx_next:
+            self.tx_next[(s, sub, ks)] = counter + 1
+        return opened["key"]
+
+    def keyset_issued(self, s, old_set, new_set):
+        """KEYSET issued: each sub-stream of s may show one switch point from
+        old_set to new_set."""
+        if old_set == new_set:
+            return
+        for sub in range(3):
+            self.switch[(s, sub)] = (old_set, new_set)
+
+    def keyset_settled(self, s):
+        """No TLP of s with the old key set may follow, because every TLP that
+        had been offered to the GCM before the switch has left."""
+        for sub in range(3):
+            self.switch.pop((s, sub), None)
+
+    def tx_key_set_check(self, prefix):
+        s, sub, ks = prefix["stream"], prefix["sub"], prefix["key_set"]
+        current = self.ep.tx_set[s]
+        pending = self.switch.get((s, sub))
+        if ks == current:
+            self.switch.pop((s, sub), None)
+        else:
+            self.check(pending is not None and ks == pending[0],
+                       "tx key set %d on stream %d sub %d, current set %d" % (ks, s, sub, current))
+
+    def tx_stream_failed(self, s, cause):
+        """The transmitter failed stream s (for example on a key found invalid),
+        at a time the model does not see, so the fence of its functions is not
+        timed."""
+        before = list(self.ep.state)
+        self.ep.fail_stream(s, cause)
+        self.stream_failed(s)
+        for g in range(self.p.func_n):
+            if before[g] != 3 and self.ep.state[g] == 3:
+                self.function_fenced(g)
+                self.fence_cycle[g] = 1 << 62
+
+    def rx_key_race_lost(self, s, idents):
+        """The first TLP of a receive key race found its key invalid. It failed
+        stream s with cause 5, and every later TLP of the race was dropped on the
+        failed stream, so none of their writes reaches AXI."""
+        idents = set(idents)
+        first = min(idents)
+        disp = self.sent[first]["disp"]
+        dropped = [e for e in self.mmio_writes if e["ident"] in idents]
+        self.mmio_writes[:] = [e for e in self.mmio_writes if e["ident"] not in idents]
+        self.mmio_b_done += len(dropped)
+        before = list(self.ep.state)
+        self.ep.log_error(disp.func, aer.IDE, tlps.header_bytes(disp.tlp))
+        self.ep.fail_stream(s, 5)
+        self.stream_failed(s)
+        for g in range(self.p.func_n):
+            if before[g] != 3 and self.ep.state[g] == 3:
+                self.fence_now(g)
+        return len(dropped)
 
     # ------------------------------------------------------------------------
     # Sending to the block
@@ -156,7 +253,10 @@ class Environment:
         by_write = []
         if disp.tlp is not None and tlps.kind(disp.tlp) == "cfgwr":
             by_write = [f for f in newly if self.ep.state[f] == 3]
-        self.sent[ident] = {"disp": disp, "last": None, "fenced": newly, "timed": timed,
+        # Only a configuration write has a bound on its fence. A stream failure
+        # fences its functions at the tag verdict, so their fence is not timed.
+        timed_fence = newly if disp.tlp is not None and tlps.kind(disp.tlp) == "cfgwr" else []
+        self.sent[ident] = {"disp": disp, "last": None, "fenced": timed_fence, "timed": timed,
                             "by_write": by_write}
         if disp.stream_fail is not None:
             self.stream_failed(disp.stream_fail[0])
@@ -322,32 +422,14 @@ class Environment:
         discard = False
         if prefix is not None:
             s, sub, ks = prefix["stream"], prefix["sub"], prefix["key_set"]
-            key = self.ep.key(TX, s, sub, ks) or self.ep.retired.get((s, sub, ks))
-            if not self.check(key is not None, "tx TLP on stream %d sub %d set %d without a key"
-                              % (s, sub, ks)):
+            key = self.tx_seal(data, prefix)
+            if key is None:
                 return
-            expected = self.tx_next.get((s, sub, ks))
-            # a TLP sealed before its stream was torn down has no counter left to follow
-            self.check(prefix["counter"] == expected or (
-                       expected is None and self.ep.key(TX, s, sub, ks) is None),
-                       "tx counter on stream %d sub %d set %d is %#x, expected %s"
-                       % (s, sub, ks, prefix["counter"], expected if expected is None
-                          else hex(expected)))
-            self.tx_next[(s, sub, ks)] = prefix["counter"] + 1
             if prefix["counter"] == wire.CTR_MAX:
                 self.tx_exhausted(s)
             self.check(prefix["reserved"] == 0, "tx prefix reserved bits set")
-            current = self.ep.tx_set[s]
-            pending = self.switch.get(s)
-            if ks == current:
-                self.switch.pop(s, None)
-            else:
-                self.check(pending is not None and ks == pending[0],
-                           "tx key set %d on stream %d, current set %d" % (ks, s, current))
+            self.tx_key_set_check(prefix)
             _, header, plain = wire.open_tlp(key, data)
-            if not self.check(plain is not None, "tx tag failure on stream %d counter %#x"
-                              % (s, prefix["counter"])):
-                return
             if is_message(header):
                 if not prefix["discard"]:
                     self.tx_message(header, plain, s)
@@ -510,8 +592,15 @@ class Environment:
         self.check(size == 3 and burst == 1, "MMIO write size %d burst %d" % (size, burst))
         self.check(length + 1 == len(exp["beats"]) and len(beats) == len(exp["beats"]),
                    "MMIO write %d beats, expected %d" % (len(beats), len(exp["beats"])))
+        # The beats of a write that meets the fence of its function on AXI carry
+        # no enabled byte from the fence on
+        cut = exp.get("optional") and any(strobe == 0 and exp["beats"][index]
+                                          for index, (_, strobe)
+                                          in enumerate(beats[:len(exp["beats"])]))
         for index, (data, strobe) in enumerate(beats[:len(exp["beats"])]):
             lanes = exp["beats"][index]
+            if cut and strobe == 0:
+                continue
             estrobe = sum(1 << lane for lane in lanes)
             self.check(strobe == estrobe, "MMIO write beat %d strobe %#x, expected %#x"
                        % (index, strobe, estrobe))
@@ -555,7 +644,11 @@ class Environment:
         self.check(length + 1 == exp["beats"] and size == 3 and burst == 1,
                    "MMIO read at %#x len %d size %d burst %d, expected %d beats at %#x"
                    % (addr, length, size, burst, exp["beats"], exp["addr"]))
-        self.check(self.mmio_b_done >= exp["after_writes"],
+        # A write of a fenced function that is still listed may have been dropped,
+        # which counts as finished
+        dropped = sum(1 for e in self.mmio_writes if e.get("optional")
+                      and e["ident"] < exp["ident"])
+        self.check(self.mmio_b_done + dropped >= exp["after_writes"],
                    "MMIO read issued before the B of an earlier posted write")
         entry = self.pending.get(exp["tag"])
         if entry is not None and entry["kind"] == "mmio_read":
@@ -587,6 +680,12 @@ class Environment:
             return True
         return False
 
+    def fence_settling(self, f):
+        """A fence that a received TLP raised may not be up in the design yet, so
+        a DMA request of the function taken now may be refused or not."""
+        return (f < self.p.func_n and self.ep.fence[f] and f in self.fence_cycle
+                and self.now < self.fence_cycle[f] + 64)
+
     def dma_write(self, ident, func, addr, beats, size=None, burst=1, data=None):
         """New DMA write burst. Returns its data (hex) and the expected response."""
         size = self.p.dma_size if size is None else size
@@ -610,7 +709,7 @@ class Environment:
                 end = min((pos // mps + 1) * mps, addr + nbytes)
                 record["tlps"].append((pos, data[pos - addr:end - addr]))
                 pos = end
-        if record["protection"] in self.exhausted:
+        if record["protection"] in self.exhausted or self.fence_settling(func):
             record["optional"] = True
             record["resp"] = None
         self.dma_writes.setdefault(ident, []).append(record)
@@ -753,7 +852,7 @@ class Environment:
                 record["mrds"].append({"addr": pos, "len": end - pos, "tag": None,
                                        "failed": False, "sent": False})
                 pos = end
-        if record["protection"] in self.exhausted:
+        if record["protection"] in self.exhausted or self.fence_settling(func):
             record["lenient"] = True
         self.dma_reads.setdefault(ident, []).append(record)
         self.dma_order.setdefault("r", []).append(record)
