@@ -1,5 +1,5 @@
 // ============================================================================
-// spk_tb_tests.svh : directed and random top-level tests
+// spk_tb_tests.svh : directed top-level tests
 // ============================================================================
 
 // ----------------------------------------------------------------------------
@@ -646,46 +646,6 @@ task automatic test_review();
 endtask
 
 // ----------------------------------------------------------------------------
-// Random traffic on fixed seeds
-// ----------------------------------------------------------------------------
-task automatic test_random();
-  enumerate(6);
-  stream_up(1, 1);
-  stream_up(2);
-  bring_up(2, 1);
-  bring_up(3, 2);
-  void'(py("set latency_check 0"));
-  u_link.rx_gap_pct = $urandom_range(30);
-  u_link.tx_ready_pct = $urandom_range(50, 100);
-  u_mmio.ready_pct = $urandom_range(30, 100);
-  u_mmio.latency_max = $urandom_range(1, 40);
-  u_dma.r_ready_pct = $urandom_range(30, 100);
-  u_dma.b_ready_pct = $urandom_range(30, 100);
-  u_dma.w_gap_pct = $urandom_range(30);
-  for (int round = 0; round < 4; round++) begin
-    for (int n = 0; n < 60; n++) begin
-      int f;
-      string prot;
-      f = $urandom_range(3);
-      prot = f >= 2 ? "o" : "c";
-      case ($urandom_range(4))
-        0: mmio_write(f, 4 * $urandom_range(1, 32), prot);
-        1: mmio_read(f, 4 * $urandom_range(1, 32), prot);
-        2: dma_write(f, $urandom_range(1, 16));
-        default: dma_read(f, $urandom_range(1, 16));
-      endcase
-    end
-    if (round == 1) fw_cmd(OP_KEYSET, 0, 1, 1);
-    if (round == 2) void'(py("set host_set 257"));
-    wait_idle(200000);
-  end
-  check_if_status(2);
-  check_if_status(3);
-  check_stream_status(1);
-  check_stream_status(2);
-endtask
-
-// ----------------------------------------------------------------------------
 // Test selection
 // ----------------------------------------------------------------------------
 task automatic run_test(input string name);
@@ -702,7 +662,6 @@ task automatic run_test(input string name);
     "top-special": test_special();
     "top-counter-max": test_counter_max();
     "top-review": test_review();
-    "top-random", "top-random-2": test_random();
     "top-stream-small", "top-stream-sim": test_stream();
     "top-enum-sim": test_enum();
     "top-mmio-small": test_mmio_clear();
@@ -710,6 +669,6 @@ task automatic run_test(input string name);
     "top-msix", "top-msix-small", "top-msix-burst", "top-aer", "top-aer-timeout", "top-doe",
     "top-doe-small":
       run_test_msix(name);
-    default: run_test_lock(name);
+    default: run_test_keys(name);
   endcase
 endtask

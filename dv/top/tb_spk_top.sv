@@ -689,6 +689,8 @@ module tb;
   `include "spk_tb_tests_lock.svh"
   `include "spk_tb_tests_msix.svh"
   `include "spk_tb_tests_fence.svh"
+  `include "spk_tb_tests_keys.svh"
+  `include "spk_tb_tests_random.svh"
 
   initial begin
     void'(spk_py($sformatf("0 init %s %0d", BUILD, seed)));

@@ -17,7 +17,8 @@ TOP_TB_FILES += $(addprefix dv/checkers/,spk_apb_chk.sv spk_cfg_chk.sv spk_dma_c
 TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_perf.svh \
                 $(TOP_DIR)/spk_tb_tests_lock.svh $(TOP_DIR)/spk_tb_tests_fence.svh \
                 $(TOP_DIR)/spk_tb_bridge.c $(TOP_DIR)/spk_tb_opt.mk
-TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh
+TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_keys.svh \
+                $(TOP_DIR)/spk_tb_tests_random.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv
 
@@ -88,8 +89,8 @@ TOP_CASES := \
     top-special:large:10:15000 \
     top-counter-max:large:11:10000 \
     top-review:large:12:24000 \
-    top-random:large:13:20000 \
-    top-random-2:large:21:20000 \
+    top-random:large:13:2000000 \
+    top-random-2:large:21:2000000 \
     top-stream-small:small:14:15000 \
     top-mmio-small:small:15:30000 \
     top-perf-posted:large:41:1000000 \
@@ -134,6 +135,15 @@ TOP_CASES += \
     top-fence-teardown:large:57:12000 \
     top-link-reset-axi:large:58:22000
 
+# Key reload, zeroize and key-set hazards, and the receive key race
+TOP_CASES += \
+    top-key-reload:large:71:200000 \
+    top-key-zeroize:large:72:200000 \
+    top-keyset-hold:large:73:200000 \
+    top-rx-key-race:large:74:400000 \
+    top-rx-key-race-small:small:75:400000 \
+    top-random-small:small:22:240000
+
 define top_case
 .PHONY: test-$(word 1,$(1))
 test-$(word 1,$(1)): $(TOP_BUILD)/$(word 2,$(1))/Vtb
@@ -141,6 +151,13 @@ test-$(word 1,$(1)): $(TOP_BUILD)/$(word 2,$(1))/Vtb
 TOP_TESTS += test-$(word 1,$(1))
 endef
 $(foreach case,$(TOP_CASES),$(eval $(call top_case,$(subst :, ,$(case)))))
+
+# The random test with the events whose outcome the design still gets wrong
+.PHONY: test-top-random-events
+test-top-random-events: $(TOP_BUILD)/small/Vtb
+	$(call top_run,top-random-small,small,24,150000) \
+	    +random_kinds=tag_failure,counter_mismatch,flr_unlocked,link_reset
+TOP_TESTS += test-top-random-events
 
 # ----------------------------------------------------------------------------
 # Top-level tests in the event simulator
