@@ -89,8 +89,8 @@ TOP_CASES := \
     top-special:large:10:15000 \
     top-counter-max:large:11:10000 \
     top-review:large:12:24000 \
-    top-random:large:13:2000000 \
-    top-random-2:large:21:2000000 \
+    top-random:large:13:400000 \
+    top-random-2:large:21:400000 \
     top-stream-small:small:14:15000 \
     top-mmio-small:small:15:30000 \
     top-perf-posted:large:41:1000000 \
@@ -137,11 +137,11 @@ TOP_CASES += \
 
 # Key reload, zeroize and key-set hazards, and the receive key race
 TOP_CASES += \
-    top-key-reload:large:71:200000 \
-    top-key-zeroize:large:72:200000 \
-    top-keyset-hold:large:73:200000 \
-    top-rx-key-race:large:74:400000 \
-    top-rx-key-race-small:small:75:400000 \
+    top-key-reload:large:71:25000 \
+    top-key-zeroize:large:72:25000 \
+    top-keyset-hold:large:73:20000 \
+    top-rx-key-race:large:74:120000 \
+    top-rx-key-race-small:small:75:120000 \
     top-random-small:small:22:240000
 
 define top_case
@@ -156,7 +156,7 @@ $(foreach case,$(TOP_CASES),$(eval $(call top_case,$(subst :, ,$(case)))))
 .PHONY: test-top-random-events
 test-top-random-events: $(TOP_BUILD)/small/Vtb
 	$(call top_run,top-random-small,small,24,150000) \
-	    +random_kinds=tag_failure,counter_mismatch,flr_unlocked,link_reset
+	    +random_kinds=tag_failure,counter_mismatch,locked_write,flr_locked,flr_unlocked,link_reset
 TOP_TESTS += test-top-random-events
 
 # ----------------------------------------------------------------------------

@@ -312,8 +312,7 @@ def _aer_event(args):
 
 
 # Events of the random test whose outcome the model predicts
-RANDOM_KINDS = ("locked_write", "flr_locked", "mmio_slverr", "ur_completion", "ca_completion",
-                "rst")
+RANDOM_KINDS = ("mmio_slverr", "ur_completion", "ca_completion", "rst")
 
 
 def _keyset_settled(args):
