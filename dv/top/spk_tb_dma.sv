@@ -86,6 +86,10 @@ module spk_tb_dma
 
   bit in_reset = 0;
 
+  // Set at a falling edge before the edge that lowers rst, so that the next
+  // request is offered in the first cycle after it
+  bit offer_at_reset_end = 0;
+
   function automatic void flush();
     write_queue.delete();
     read_queue.delete();
@@ -125,7 +129,7 @@ module spk_tb_dma
       @(posedge clk);
       // Flush at the first reset cycle only, so that a request pushed at the
       // last reset edge is still offered after the reset.
-      if (rst) begin
+      if (rst && !offer_at_reset_end) begin
         awvalid <= 0;
         wvalid <= 0;
         arvalid <= 0;
@@ -136,6 +140,7 @@ module spk_tb_dma
         continue;
       end
       in_reset = 0;
+      offer_at_reset_end = 0;
 
       // write address
       if (awvalid && awready) awvalid <= 0;

@@ -58,6 +58,10 @@ module spk_tb_link
   bit tx_hold = 0;
   bit rx_credit_gate = 1;
 
+  // Set at a falling edge before the edge that lowers the reset, so that the
+  // next TLP is offered in the first cycle after it
+  bit rx_offer_at_reset_end = 0;
+
   // --------------------------------------------------------------------------
   // Receive driver
   // --------------------------------------------------------------------------
@@ -180,13 +184,14 @@ module spk_tb_link
       @(posedge clk);
       // Flush at the first reset cycle only, so that a TLP pushed at the last
       // reset edge is still offered in the first cycle after the reset.
-      if (rst || link_reset) begin
+      if ((rst || link_reset) && !rx_offer_at_reset_end) begin
         s_rx_valid <= 1'b0;
         if (!rx_in_reset) flush();
         rx_in_reset = 1;
         continue;
       end
       rx_in_reset = 0;
+      rx_offer_at_reset_end = 0;
 
       // returned credits
       rx_ret_ph  += rx_fc_ph_ret;

@@ -45,6 +45,12 @@ module spk_tb_mmio
   int writes = 0;
   int reads = 0;
 
+  // After r_error_skip more read bursts, the next r_error_count end with
+  // r_error_resp on their last beat
+  int r_error_count = 0;
+  int r_error_skip = 0;
+  logic [1:0] r_error_resp = 2'b10;
+
   // --------------------------------------------------------------------------
   // Write channels
   // --------------------------------------------------------------------------
@@ -76,6 +82,7 @@ module spk_tb_mmio
   logic [3:0] r_id[$];
   logic [63:0] r_data[$];
   logic r_last[$];
+  logic [1:0] r_resp[$];
   longint unsigned r_at[$];
 
   function automatic bit busy();
@@ -95,6 +102,7 @@ module spk_tb_mmio
     r_id.delete();
     r_data.delete();
     r_last.delete();
+    r_resp.delete();
     r_at.delete();
     aw_seen = -1;
     w_seen = -1;
@@ -180,10 +188,20 @@ module spk_tb_mmio
         string answer;
         string beat[$];
         longint unsigned at;
+        bit error;
         answer = py($sformatf("mmio_ar %0d %0d %0d %0d %0d %0d", aruser, araddr, arlen, arsize,
                               arburst, ar_seen));
         words(answer, beat);
         at = cycle + $urandom_range(latency_max, latency_min);
+        error = r_error_count > 0 && aruser < 64;
+        if (error && r_error_skip > 0) begin
+          r_error_skip--;
+          error = 0;
+        end
+        if (error) begin
+          r_error_count--;
+          void'(py($sformatf("mmio_r_error %0d %0d %0d", aruser, araddr, r_error_resp)));
+        end
         for (int i = 0; i <= arlen; i++) begin
           logic [63:0] value;
           value = 64'h0;
@@ -191,6 +209,7 @@ module spk_tb_mmio
           r_id.push_back(arid);
           r_data.push_back(value);
           r_last.push_back(i == arlen);
+          r_resp.push_back(error && i == arlen ? r_error_resp : 2'b00);
           r_at.push_back(at);
         end
         reads++;
@@ -202,7 +221,7 @@ module spk_tb_mmio
         rid    <= r_id.pop_front();
         rdata  <= r_data.pop_front();
         rlast  <= r_last.pop_front();
-        rresp  <= 2'b00;
+        rresp  <= r_resp.pop_front();
         rvalid <= 1;
       end
 

@@ -94,6 +94,11 @@ def _mmio_ar(args):
     return " ".join("%016x" % b for b in beats)
 
 
+def _mmio_r_error(args):
+    func, addr, resp = (_int(a) for a in args[:3])
+    return "ok" if env.mmio_read_error(func, addr, resp) else "error"
+
+
 def _dma_wr(args):
     ident, func, addr, beats = (_int(a) for a in args[:4])
     size = _int(args[4]) if len(args) > 4 else None
@@ -350,6 +355,7 @@ COMMANDS = {
     "mmio_w": _mmio_w,
     "mmio_b": lambda a: env.mmio_b() or "ok",
     "mmio_ar": _mmio_ar,
+    "mmio_r_error": _mmio_r_error,
     "dma_wr": _dma_wr,
     "dma_wlast": lambda a: env.dma_wlast(_int(a[0]), _int(a[1])) or "ok",
     "dma_b": lambda a: env.dma_b(_int(a[0]), _int(a[1])) or "ok",

@@ -415,6 +415,9 @@ class Environment:
         disp = entry["disp"]
         blocks = disp.read_blocks
         index = entry.setdefault("next", 0)
+        if entry.get("error_at") == index:
+            self.mmio_error_completion(tlp, entry, protection)
+            return
         if not self.check(index < len(blocks), "extra completion for tag %#x" % tlp.tag):
             return
         block = blocks[index]
@@ -571,6 +574,44 @@ class Environment:
             if exp["index"] == 0:
                 self.release_latency(exp["ident"], first_cycle, "MMIO read")
         return beats
+
+    def mmio_read_error(self, func, addr, resp):
+        """An AXI read of a block answered with SLVERR (2) or DECERR (3). The read
+        ends with one CA or UR completion without data after the completions of
+        its earlier blocks, and the data of its later blocks is discarded."""
+        for tag, entry in self.pending.items():
+            if entry["kind"] != "mmio_read" or entry["func"] != func:
+                continue
+            blocks = entry["disp"].read_blocks
+            hits = [i for i, b in enumerate(blocks) if b["lo"] & ~7 == addr & ~7]
+            if not hits or "error_at" in entry:
+                continue
+            index = hits[0]
+            entry["error_at"] = index
+            entry["error_status"] = tlps.CPL_CA if resp == 2 else tlps.CPL_UR
+            for exp in self.mmio_reads:
+                if exp["tag"] == tag and exp["index"] > index:
+                    exp["optional"] = True
+            if resp == 2:
+                self.ep.log_error(func, aer.COMP_ABORT, None, ca_sent=True)
+            else:
+                self.ep.log_error(func, aer.UNSUP, None)
+            return True
+        self.check(False, "MMIO read error at %#x of function %d with no read" % (addr, func))
+        return False
+
+    def mmio_error_completion(self, tlp, entry, protection):
+        req = entry["tlp"]
+        expect = tlps.completion(self.ep.cfg.rid(entry["func"]), req.requester_id, req.tag,
+                                 entry["error_status"], req.get_be_byte_count() or 1,
+                                 req.address & 0x7F, attr=req.attr, tc=req.tc)
+        expect.lower_alt = (req.address + req.get_first_be_offset()) & 0x7F
+        self.compare_completion(tlp, expect)
+        self.check(protection == entry["disp"].completion_stream,
+                   "error completion protection %s, expected %s"
+                   % (protection, entry["disp"].completion_stream))
+        del self.pending[tlp.tag]
+        self.mmio_reads[:] = [e for e in self.mmio_reads if e["tag"] != tlp.tag]
 
     # ------------------------------------------------------------------------
     # Accelerator DMA
