@@ -101,6 +101,12 @@ top-perf-*                                     Throughput and latency targets
 top-msix, top-msix-small, top-msix-burst       MSI-X table, PBA, masking and messages
 top-aer, top-aer-timeout                       AER logging, messages and completion timeout
 top-doe, top-doe-small                         DOE mailbox through configuration space and APB
+top-first-access, top-first-access-small       First access after each reset, ``link_reset`` in TLPs
+top-credit-limits, top-credit-limits-small     Credits held at their limits in both directions
+top-mmio-errors, top-mmio-error-tail           SLVERR and DECERR read responses on ``m_mmio``
+top-firmware, top-cmd-nop                      Command errors, refused key loads, ``irq``, DOE status
+top-dma-longest, top-dma-longest-small         Longest DMA bursts under the 4 KiB rule of AXI
+top-msix-fair                                  MSI-X pick between the PF and VF 63
 =============================================  ===========================================================
 
 The special cases of the requirements are each reached by a directed test
@@ -175,9 +181,9 @@ c_rx_keyset_switch_beat       A stream TLP ends in segment 0 and the next TLP of
 c_rx_cfgwr_beside_stream_mwr  A CfgWr and a stream MWr to the same function start in one beat                                            top-lock-beat, top-special
 c_rx_ready_low                ``s_rx_valid`` high with ``s_rx_ready`` low outside reset                                                  top-doe, top-enum, top-aer and 31 more
 c_rx_credit_ph_full           Every posted header credit held by the block                                                               top-perf-mixed, top-msix-burst, top-mmio-clear
-c_rx_credit_pd_full           Less than 16 posted data credits left to the controller                                                    none, waived
+c_rx_credit_pd_full           Less than 16 posted data credits left to the controller                                                    top-credit-limits
 c_rx_credit_nph_full          Every non-posted header credit held                                                                        top-credits, top-mmio-clear, top-keyset-beat and 1 more
-c_rx_credit_npd_full          Every non-posted data credit held                                                                          none, waived
+c_rx_credit_npd_full          Every non-posted data credit held                                                                          top-credit-limits-small (small build only)
 c_rx_flr_pf                   Initiate FLR written 1 to the PF                                                                           top-review
 c_rx_flr_vf                   Initiate FLR written 1 to a VF                                                                             top-fence-flr-error, top-fence-flr, top-fence-write and 2 more
 ============================  =========================================================================================================  ==============================================================
@@ -207,14 +213,14 @@ c_tx_discard             A discard TLP sent                                     
 c_tx_counter_max         A stream TLP sent with the all-ones counter                                                                top-counter-max, top-counter-queue
 c_tx_ready_low_held      A beat held over a cycle with ``m_tx_ready`` low                                                           top-credits, top-random-2, top-msix-burst and 8 more
 c_tx_credit_ph_out       No posted header credit left                                                                               top-credits
-c_tx_credit_pd_out       Less than 16 posted data credits left                                                                      none, waived
-c_tx_credit_nph_out      No non-posted header credit left                                                                           none, waived
+c_tx_credit_pd_out       Less than 16 posted data credits left                                                                      top-credit-limits
+c_tx_credit_nph_out      No non-posted header credit left                                                                           top-credit-limits
 =======================  =========================================================================================================  ===============================================================
 
 5.3 MMIO master and DMA slave
 -----------------------------
 
-The block accepts every B and R beat of the MMIO master, so those two channels have no backpressure point. The DMA slave answers only OKAY and SLVERR, so DECERR is covered on the MMIO master, where it ends a read with UR.
+The block accepts every B and R beat of the MMIO master, so those two channels have no backpressure point. The DMA slave answers only OKAY and SLVERR, so DECERR is covered on the MMIO master, where it ends a read with UR. A burst must not cross 4 KiB in AXI, so a full-width DMA burst has at most 64 beats in the large build and 128 in the small build. A 256-beat burst is therefore a narrow one of 16 bytes a beat or less, which the slave refuses with SLVERR.
 
 The cover points of this group are listed below.
 
@@ -229,17 +235,17 @@ c_mmio_aw_longest   A write burst of 32 or 33 beats (256-byte payload)  top-perf
 c_mmio_ar_one_beat  A one-beat read burst                               top-mmio-clear, top-random-2, top-random and 16 more
 c_mmio_ar_longest   An 8-beat read burst                                top-mmio-clear, top-random-2, top-credits and 4 more
 c_mmio_b_slverr     A write answered with SLVERR                        top-aer
-c_mmio_r_slverr     A read beat answered with SLVERR                    none, waived
-c_mmio_r_decerr     A read beat answered with DECERR                    none, waived
+c_mmio_r_slverr     A read beat answered with SLVERR                    top-mmio-errors
+c_mmio_r_decerr     A read beat answered with DECERR                    top-mmio-errors
 c_dma_aw_stall      ``s_dma`` AW held by the block                      top-perf-events, top-keyset-beat, top-random-2 and 16 more
 c_dma_w_stall       ``s_dma`` W held by the block                       top-perf-events, top-keyset-beat, top-random-2 and 22 more
 c_dma_ar_stall      ``s_dma`` AR held by the block                      top-perf-events, top-perf-mixed, top-random and 14 more
 c_dma_b_stall       ``s_dma`` B held by the accelerator                 top-credits, top-dma-clear, top-random
 c_dma_r_stall       ``s_dma`` R held by the accelerator                 top-random-2, top-random, top-credits and 2 more
 c_dma_aw_one_beat   A one-beat write burst                              top-keyset-beat, top-fence-write, top-special and 16 more
-c_dma_aw_longest    A 256-beat write burst                              none, waived
+c_dma_aw_longest    A 256-beat write burst                              top-dma-longest
 c_dma_ar_one_beat   A one-beat read burst                               top-flr-reassign, top-perf-mixed, top-fence-write and 19 more
-c_dma_ar_longest    A 256-beat read burst                               none, waived
+c_dma_ar_longest    A 256-beat read burst                               top-dma-longest
 c_dma_b_slverr      A write answered with SLVERR                        top-counter-queue, top-dma-clear, top-fence-error and 7 more
 c_dma_r_slverr      A read beat answered with SLVERR                    top-fence-write, top-fence-error, top-fence-stop and 15 more
 ==================  ==================================================  =============================================================
@@ -259,15 +265,15 @@ c_rst_dma_burst                ``rst`` rises with an ``s_dma`` burst open       
 c_rst_rx_tlp                   ``rst`` rises inside a received TLP                                 top-counter-queue, top-fence-error, top-fence-tag-fail and 5 more
 c_link_reset_mmio_burst        ``link_reset`` rises with an ``m_mmio`` burst open                  top-link-reset-axi
 c_link_reset_dma_burst         ``link_reset`` rises with an ``s_dma`` burst open                   top-link-reset
-c_link_reset_rx_tlp            ``link_reset`` rises inside a received TLP                          none, waived
-c_first_rx_after_rst           A beat offered at ``s_rx`` in the first cycle after ``rst``         none, waived
+c_link_reset_rx_tlp            ``link_reset`` rises inside a received TLP                          top-first-access
+c_first_rx_after_rst           A beat offered at ``s_rx`` in the first cycle after ``rst``         top-first-access, top-first-access-small
 c_first_apb_after_rst          An APB access in the first cycle after ``rst``                      top-reset
-c_first_dma_after_rst          A DMA AW or AR offered in the first cycle after ``rst``             none, waived
-c_first_msix_after_rst         An interrupt request in the first cycle after ``rst``               none, waived
-c_first_rx_after_link_reset    A beat offered at ``s_rx`` in the first cycle after ``link_reset``  none, waived
+c_first_dma_after_rst          A DMA AW or AR offered in the first cycle after ``rst``             top-first-access, top-first-access-small
+c_first_msix_after_rst         An interrupt request in the first cycle after ``rst``               top-first-access, top-first-access-small
+c_first_rx_after_link_reset    A beat offered at ``s_rx`` in the first cycle after ``link_reset``  top-first-access, top-first-access-small
 c_first_apb_after_link_reset   An APB access in the first cycle after ``link_reset``               top-link-reset
 c_first_dma_after_link_reset   A DMA AW or AR offered in the first cycle after ``link_reset``      top-link-reset
-c_first_msix_after_link_reset  An interrupt request in the first cycle after ``link_reset``        none, waived
+c_first_msix_after_link_reset  An interrupt request in the first cycle after ``link_reset``        top-first-access, top-first-access-small
 =============================  ==================================================================  =================================================================
 
 5.5 Scrub handshake
@@ -319,15 +325,15 @@ c_cmd_stream_off         STREAM_OFF ends with OK                                
 c_cmd_keyset             KEYSET ends with OK                                              top-keyset-beat, top-perf-events, top-random-2 and 2 more
 c_cmd_zeroize            ZEROIZE ends with OK                                             top-review
 c_cmd_bad_state          A command ends with BAD_STATE                                    top-review
-c_cmd_bad_arg            A command ends with BAD_ARG                                      none, waived
-c_cmd_bad_stream         A command ends with BAD_STREAM                                   none, waived
-c_cmd_key_invalid        A command ends with KEY_INVALID                                  none, waived
-c_cmd_busy               CMD_STATUS reads BUSY after a CMD write during a command         none, waived
+c_cmd_bad_arg            A command ends with BAD_ARG                                      top-firmware
+c_cmd_bad_stream         A command ends with BAD_STREAM                                   top-firmware
+c_cmd_key_invalid        A command ends with KEY_INVALID                                  top-firmware
+c_cmd_busy               CMD_STATUS reads BUSY after a CMD write during a command         top-firmware
 c_stream_fail_tag        A stream failed on a tag                                         top-fence-tag-fail, top-aer, top-special and 1 more
-c_stream_fail_counter    A stream failed on a counter mismatch                            none, waived
+c_stream_fail_counter    A stream failed on a counter mismatch                            top-firmware
 c_stream_fail_exhausted  A stream failed on an exhausted counter                          top-counter-max, top-counter-queue
 c_stream_fail_key        A stream failed on an invalid key                                top-forge, top-review
-c_key_load_refused       KEY_STATUS shows a refused key load                              none, waived
+c_key_load_refused       KEY_STATUS shows a refused key load                              top-firmware
 =======================  ===============================================================  ===================================================================
 
 5.7 Write filter
@@ -341,8 +347,8 @@ The cover points of this group are listed below.
 Cover point        Event                                                                              Tests that hit it
 =================  =================================================================================  =================
 c_wf_allow_field   A CfgWr to a locked function at an allowed field (AER, DEVCTL reporting enables)   top-review
-c_wf_ignore_field  A CfgWr to a locked function at an ignored field (ID, class, security capability)  none, waived
-c_wf_error_field   A CfgWr to a locked function at an error-class field (BAR0, DEVCTL byte 1)         none, waived
+c_wf_ignore_field  A CfgWr to a locked function at an ignored field (ID, class, security capability)  top-firmware
+c_wf_error_field   A CfgWr to a locked function at an error-class field (BAR0, DEVCTL byte 1)         top-firmware
 =================  =================================================================================  =================
 
 5.8 MSI-X, AER and DOE
@@ -366,8 +372,8 @@ c_aer_logged         IRQ_STATUS shows an AER error logged               top-aer,
 c_doe_go             The host writes DOE Go                             top-doe
 c_doe_abort          The host writes DOE Abort                          top-doe
 c_doe_request_ready  DOE_STATUS shows Request ready                     top-doe
-c_doe_object_ready   DOE_STATUS shows Data Object Ready                 none, waived
-c_doe_error          DOE_STATUS shows Error                             none, waived
+c_doe_object_ready   DOE_STATUS shows Data Object Ready                 top-firmware
+c_doe_error          DOE_STATUS shows Error                             top-firmware
 c_doe_aborted        DOE_STATUS shows Aborted                           top-doe
 ===================  =================================================  =================================
 
@@ -380,8 +386,8 @@ The cover points of this group are listed below.
 Cover point   Event                                                Tests that hit it
 ============  ===================================================  =================
 c_apb_wait    An APB access with wait states                       top-doe
-c_apb_slverr  An APB access outside the map answered with PSLVERR  none, waived
-c_irq         ``irq`` rises                                        none, waived
+c_apb_slverr  An APB access outside the map answered with PSLVERR  top-firmware
+c_irq         ``irq`` rises                                        top-firmware
 ============  ===================================================  =================
 
 6 Proofs

@@ -414,13 +414,15 @@ module tb;
   bit [15:0] msix_queue[$];
   int msix_taken = 0;
   int msix_gap_pct = 0;
+  bit msix_offer_at_reset_end = 0;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst && !msix_offer_at_reset_end) begin
       s_msix_valid <= 1'b0;
       s_msix_func <= 8'd0;
       s_msix_vector <= 8'd0;
     end else begin
+      msix_offer_at_reset_end <= 1'b0;
       if (s_msix_valid && s_msix_ready) begin
         void'(py($sformatf("msix %0d %0d", s_msix_func, s_msix_vector)));
         msix_taken++;
@@ -689,13 +691,15 @@ module tb;
   `include "spk_tb_tests_lock.svh"
   `include "spk_tb_tests_msix.svh"
   `include "spk_tb_tests_fence.svh"
+  `include "spk_tb_tests_cover.svh"
 
   initial begin
     void'(spk_py($sformatf("0 init %s %0d", BUILD, seed)));
     wait_cycles(2);
     apply_reset();
     wait_zeroize();
-    run_test(test_name);
+    if (cover_test(test_name)) run_test_cover(test_name);
+    else run_test(test_name);
     wait_idle();
     check_credits_back();
     finish_test();

@@ -17,7 +17,7 @@ TOP_TB_FILES += $(addprefix dv/checkers/,spk_apb_chk.sv spk_cfg_chk.sv spk_dma_c
 TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_perf.svh \
                 $(TOP_DIR)/spk_tb_tests_lock.svh $(TOP_DIR)/spk_tb_tests_fence.svh \
                 $(TOP_DIR)/spk_tb_bridge.c $(TOP_DIR)/spk_tb_opt.mk
-TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh
+TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_cover.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv
 
@@ -133,6 +133,21 @@ TOP_CASES += \
     top-fence-tag-fail:large:56:12000 \
     top-fence-teardown:large:57:12000 \
     top-link-reset-axi:large:58:22000
+
+# First access after each reset, credits at their limits, MMIO read errors,
+# firmware cases, the longest DMA bursts and the MSI-X pick
+TOP_CASES += \
+    top-first-access:large:71:12000 \
+    top-first-access-small:small:72:12000 \
+    top-credit-limits:large:73:30000 \
+    top-credit-limits-small:small:79:30000 \
+    top-mmio-errors:large:74:20000 \
+    top-mmio-error-tail:large:80:12000 \
+    top-firmware:large:75:16000 \
+    top-cmd-nop:large:81:4000 \
+    top-dma-longest:large:76:8000 \
+    top-dma-longest-small:small:77:10000 \
+    top-msix-fair:large:78:6000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
