@@ -786,6 +786,7 @@ module tb_mmio;
   int b_lat_max;
   int r_gap;
   int ar_pct;
+  bit hold_ar = 0;
   int aw_pct;
   int w_pct;
 
@@ -958,7 +959,7 @@ module tb_mmio;
       end
       m_mmio_awready <= $urandom_range(0, 99) < aw_pct;
       m_mmio_wready  <= $urandom_range(0, 99) < w_pct;
-      m_mmio_arready <= $urandom_range(0, 99) < ar_pct;
+      m_mmio_arready <= $urandom_range(0, 99) < ar_pct && !hold_ar;
 
       // Link reset: writes already accepted finish with or without strobes,
       // and only a burst already offered on AR is still issued
@@ -1325,6 +1326,9 @@ module tb_mmio;
         int wait_n;
         repeat ($urandom_range(100, 300)) @(posedge clk);
         wait_n = 0;
+
+        // AR is held low for the AR case, so that the reset finds a burst waiting
+        hold_ar = k % 4 == 1;
         while (wait_n < 2000 &&
                !(k % 4 == 0 && m_mmio_wvalid && !m_mmio_wlast ||
                  k % 4 == 1 && m_mmio_arvalid && !m_mmio_arready ||
@@ -1335,6 +1339,7 @@ module tb_mmio;
         end
         link_reset <= 1'b1;
         repeat ($urandom_range(1, 3)) @(posedge clk);
+        hold_ar = 0;
         link_reset <= 1'b0;
         @(posedge clk);
         for (int i = 0; i < count / 4; i++) begin
@@ -1349,8 +1354,11 @@ module tb_mmio;
           span   = (i % 8 == 0) ? 2048 : 4096;
           r.addr = {16'd0, 4'($urandom_range(0, 12)), 12'd0} + 32'(4096 - span) +
               32'($urandom_range(0, (span - 4 * r.len) / 4) * 4);
+          // Requests to the error regions are reads, so that the round after
+          // the last reset has UR and CA completions whatever the seed.
           if (i % 16 == 0) r.addr[15:12] = 4'hE;
           if (i % 16 == 8) r.addr[15:12] = 4'hD;
+          if (i % 8 == 0) r.np = 1;
           r.fbe  = 4'($urandom_range(1, 15));
           r.lbe  = (r.len > 1) ? 4'($urandom_range(1, 15)) : 4'd0;
           push_request(r);
