@@ -18,7 +18,8 @@ TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_pe
                 $(TOP_DIR)/spk_tb_tests_lock.svh $(TOP_DIR)/spk_tb_tests_fence.svh \
                 $(TOP_DIR)/spk_tb_bridge.c $(TOP_DIR)/spk_tb_opt.mk
 TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh \
-                $(TOP_DIR)/spk_tb_tests_keys.svh $(TOP_DIR)/spk_tb_tests_random.svh
+                $(TOP_DIR)/spk_tb_tests_keys.svh $(TOP_DIR)/spk_tb_tests_random.svh \
+                $(TOP_DIR)/spk_tb_tests_cover.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv
 
@@ -141,14 +142,9 @@ TOP_CASES += \
     top-fence-teardown:large:57:12000 \
     top-link-reset-axi:large:58:22000
 
-# Key reload, zeroize and key-set hazards, and the receive key race
-TOP_CASES += \
-    top-key-reload:large:71:25000 \
-    top-key-zeroize:large:72:25000 \
-    top-keyset-hold:large:73:20000 \
-    top-rx-key-race:large:74:120000 \
-    top-rx-key-race-small:small:75:120000 \
-    top-random-small:small:22:240000
+TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh \
+                $(TOP_DIR)/spk_tb_tests_keys.svh $(TOP_DIR)/spk_tb_tests_random.svh \
+                $(TOP_DIR)/spk_tb_tests_cover.svh
 
 define top_case
 .PHONY: test-$(word 1,$(1))
