@@ -342,6 +342,18 @@ module spk_gcm #(
   // --------------------------------------------------------------------------
   localparam CTX_W = 6 + SLOT_W;
 
+  // Blocks of every slot still to be planned, taken ahead of the slot select
+  // so that the select does not wait for a subtraction
+  reg  [ NB_W-1:0] slot_pending [0:SLOT_N-1];
+  wire [ NB_W-1:0] hash_take;
+  integer          pending_slot;
+
+  always @* begin
+    for (pending_slot = 0; pending_slot < SLOT_N; pending_slot = pending_slot + 1) begin
+      slot_pending[pending_slot] = slot_cmp_reg[pending_slot] - slot_formed_reg[pending_slot];
+    end
+  end
+
   wire [ SLOT_W-1:0] slot_a;
   wire [ SLOT_W-1:0] slot_b;
   wire [  BLK_W-1:0] hash_ptr;
@@ -367,18 +379,17 @@ module spk_gcm #(
       .s_sop_count    (sop_count),
       .m_slot_a       (slot_a),
       .m_slot_b       (slot_b),
-      .s_cmp_a        (slot_cmp_reg[slot_a]),
-      .s_formed_a     (slot_formed_reg[slot_a]),
+      .s_pending_a    (slot_pending[slot_a]),
       .s_done_a       (slot_done_reg[slot_a]),
       .s_started_a    (slot_started_reg[slot_a]),
-      .s_cmp_b        (slot_cmp_reg[slot_b]),
-      .s_formed_b     (slot_formed_reg[slot_b]),
+      .s_pending_b    (slot_pending[slot_b]),
       .s_done_b       (slot_done_reg[slot_b]),
       .s_started_b    (slot_started_reg[slot_b]),
       .m_valid_a      (sched_valid_a),
       .m_take_b       (sched_take_b),
       .m_count_a      (sched_count_a),
       .m_count_b      (sched_count_b),
+      .m_take         (hash_take),
       .m_hash_ptr     (hash_ptr),
       .m_f1_ptr       (f1_ptr),
       .m_f1_lane_valid(f1_lane_valid),
@@ -396,7 +407,6 @@ module spk_gcm #(
   // --------------------------------------------------------------------------
   // Input stage, TLP positions and beat readiness
   // --------------------------------------------------------------------------
-  wire [NB_W-1:0] hash_take = sched_count_a + sched_count_b;
 
   spk_gcm_input #(
       .DATA_W    (DATA_W),

@@ -16,12 +16,10 @@ module spk_gcm_sched #(
     // the two oldest TLPs still hashing, by slot
     output wire [      SLOT_W-1:0] m_slot_a,
     output wire [      SLOT_W-1:0] m_slot_b,
-    input  wire [        NB_W-1:0] s_cmp_a,
-    input  wire [        NB_W-1:0] s_formed_a,
+    input  wire [        NB_W-1:0] s_pending_a,
     input  wire                    s_done_a,
     input  wire                    s_started_a,
-    input  wire [        NB_W-1:0] s_cmp_b,
-    input  wire [        NB_W-1:0] s_formed_b,
+    input  wire [        NB_W-1:0] s_pending_b,
     input  wire                    s_done_b,
     input  wire                    s_started_b,
     // group planned this cycle
@@ -29,6 +27,7 @@ module spk_gcm_sched #(
     output wire                    m_take_b,
     output wire [        NB_W-1:0] m_count_a,
     output wire [        NB_W-1:0] m_count_b,
+    output wire [        NB_W-1:0] m_take,
     output wire [       BLK_W-1:0] m_hash_ptr,
     // the plan SCHED_N cycles later, and the context fields one and two before
     output wire [             3:0] m_f1_ptr,
@@ -52,8 +51,8 @@ module spk_gcm_sched #(
   wire [SLOT_W-1:0] slot_b = slot_a + 1'b1;
   wire              valid_a = (hash_waiting != 0);
   wire              valid_b = (hash_waiting >= 2);
-  wire [  NB_W-1:0] pending_a = s_cmp_a - s_formed_a;
-  wire [  NB_W-1:0] pending_b = s_cmp_b - s_formed_b;
+  wire [  NB_W-1:0] pending_a = s_pending_a;
+  wire [  NB_W-1:0] pending_b = s_pending_b;
   wire [  NB_W-1:0] count_a = !valid_a ? {NB_W{1'b0}} : (pending_a > LANES) ? LANES : pending_a;
   wire              last_a = valid_a && s_done_a && (pending_a <= LANES);
   wire              take_b = last_a && valid_b;
@@ -61,6 +60,12 @@ module spk_gcm_sched #(
   wire [  NB_W-1:0] count_b = !take_b ? {NB_W{1'b0}} : (pending_b > room_b) ? room_b : pending_b;
   wire              last_b = take_b && s_done_b && (pending_b <= room_b);
 
+
+  // The blocks taken in all, count_a + count_b, without the room subtraction.
+  // When the second TLP is taken the first one is taken whole.
+  wire [    NB_W:0] pending_ab = {1'b0, pending_a} + {1'b0, pending_b};
+  wire [  NB_W-1:0] take = !valid_a ? {NB_W{1'b0}} :
+      !take_b ? count_a : (pending_ab > LANES) ? LANES : pending_ab[NB_W-1:0];
 
   wire [ BLK_W-1:0] hash_ptr_next = hash_ptr_reg + {{(BLK_W - NB_W) {1'b0}}, count_a + count_b};
 
@@ -132,6 +137,7 @@ module spk_gcm_sched #(
   assign m_take_b        = take_b;
   assign m_count_a       = count_a;
   assign m_count_b       = count_b;
+  assign m_take          = take;
   assign m_hash_ptr      = hash_ptr_reg;
 
   // word layout {order, pointer, lane valid, lane context, lane exponent, contexts}
