@@ -374,24 +374,23 @@ module spk_msix_err_aer #(
   // --------------------------------------------------------------------------
   // Message select
   // --------------------------------------------------------------------------
-  // The lowest function with a pending message is loaded, fatal first.
-  reg               next_found;
-  reg               next_fatal;
-  reg  [FUNC_W-1:0] next_func;
+  // The lowest function with a pending message is loaded, fatal first. The
+  // pick runs with its last pick fixed at the top function, so it searches
+  // from function 0 as a tree.
+  wire              next_found;
+  wire [FUNC_W-1:0] next_func;
+  wire              next_fatal = pend_fat_reg[next_func];
   wire              load = next_found && (!msg_valid || msg_ready);
 
-  always @* begin
-    next_found = 1'b0;
-    next_fatal = 1'b0;
-    next_func  = {FUNC_W{1'b0}};
-    for (f = FUNC_N - 1; f >= 0; f = f - 1) begin
-      if (pend_nf_reg[f] || pend_fat_reg[f]) begin
-        next_found = 1'b1;
-        next_fatal = pend_fat_reg[f];
-        next_func  = f[FUNC_W-1:0];
-      end
-    end
-  end
+  spk_msix_err_rr #(
+      .N(FUNC_N),
+      .W(FUNC_W)
+  ) u_msg_pick (
+      .req  (pend_nf_reg | pend_fat_reg),
+      .last ({FUNC_W{1'b1}}),
+      .found(next_found),
+      .index(next_func)
+  );
 
   assign msg_clear_nf  = (load && !next_fatal) ? ({{(FUNC_N - 1) {1'b0}}, 1'b1} << next_func) :
       {FUNC_N{1'b0}};
