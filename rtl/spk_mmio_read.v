@@ -273,11 +273,12 @@ module spk_mmio_read #(
   wire [RQ_PW-1:0] rq_get_ptr_inc = (rq_get_ptr_reg == RQ_N[RQ_PW-1:0] - 1'b1) ? {RQ_PW{1'b0}} :
       rq_get_ptr_reg + 1'b1;
 
-  // Head candidates for a pop and for no pop
-  wire [RQ_W-1:0] rq_head_after_pop = (rq_do_push && rq_put_ptr_reg == rq_get_ptr_inc) ?
+  // Head candidates for a pop and for no pop. Where the queue is left empty
+  // the head is not looked at, so the push data is loaded whether or not a
+  // push comes, which keeps the push decision off the select.
+  wire [RQ_W-1:0] rq_head_after_pop = (rq_put_ptr_reg == rq_get_ptr_inc) ?
       rq_push_data : rq_mem_reg[rq_get_ptr_inc];
-  wire [RQ_W-1:0] rq_head_kept = (rq_do_push && rq_count_reg == {RQ_CW{1'b0}}) ?
-      rq_push_data : rq_head_reg;
+  wire [RQ_W-1:0] rq_head_kept = (rq_count_reg == {RQ_CW{1'b0}}) ? rq_push_data : rq_head_reg;
 
   always @(posedge clk) begin
     if (flush) begin
