@@ -406,8 +406,9 @@ cases below. Figures are layout estimates at the slow corner from
        cycle for its second row (specification section 12.4).
      - ``make test-rx_stream-rate`` (large and small, posted writes and
        completions of every size, and 256-byte completions, with no beat
-       refused) passes, and so do ``make test-rx_stream`` and
-       ``make test-top-perf-cpl``.
+       refused) and ``make test-rx_stream`` pass. The top-perf-cpl case (0
+       of 100,000 receive beats idle) and the top-perf-mixed case (none
+       refused) pass in the event simulator.
    * - 8
      - The worst path of the receive stream engine ran from the tag queue
        count through the 128-bit tag mux and compare into the 32-bit discard
