@@ -431,10 +431,11 @@ against the reference model.
        KEYSET left under the old set, and a reload of the old set that
        firmware started at once then failed the stream with cause 5.
      - high
-     - Both key sets' counters are read at the hand-over, and the key set is
-       chosen in the cycle of the first offer, with the counter. The
-       transmit checker asserts that the first offer carries the stream's
-       current set.
+     - The counter is read at the hand-over for the stream's key set, and
+       the TLP is offered only while that set is still current. After a
+       KEYSET the stage reads the other set's counter, which costs one cycle.
+       The transmit checker asserts that the first offer carries the
+       stream's current set.
      - ``make test-tx_stream`` (keyset_hold) passes, and fails on the stage
        before the change. ``make test-top-keyset-hold``.
    * - 3

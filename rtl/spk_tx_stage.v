@@ -78,8 +78,6 @@ module spk_tx_stage #(
 );
 
   localparam KEY_N = 1 << KEY_W;
-  localparam PAIR_W = KEY_W - 1;
-  localparam PAIR_N = 1 << PAIR_W;
   localparam LOG_NDW = $clog2(DATA_W / 32);
   localparam [7:0] NDW_LESS = 8'(DATA_W / 32 - 1);
   localparam CLASS_NP = 2'd1;
@@ -106,8 +104,7 @@ module spk_tx_stage #(
 
   assign take_ready = !b_valid_reg || b_done;
 
-  wire              take_fire = take_valid && take_ready;
-  wire [PAIR_W-1:0] take_pair = {take_stream, take_class};
+  wire take_fire = take_valid && take_ready;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -147,23 +144,38 @@ module spk_tx_stage #(
   // --------------------------------------------------------------------------
   // Key set
   // --------------------------------------------------------------------------
-  // The key set is read in the cycle of the first offer to the GCM, together
-  // with the counter, and held with the offer. Both sets are evaluated in
-  // parallel so that the live set select comes last.
-  reg               offer_reg;
-  reg               offer_set_reg;
-  wire [PAIR_W-1:0] pair = {b_stream_reg, b_class_reg};
-  wire              key_set = offer_reg ? offer_set_reg : stream_tx_set[b_stream_reg];
-  wire [ KEY_W-1:0] key = {pair, key_set};
+  // The counter table is read for the stream's key set when the arbiter hands
+  // over a TLP. The TLP is offered only while that set is still the stream's
+  // current one, so the key set and counter are both taken in the cycle of the
+  // first offer. A KEYSET in between costs one cycle to read the other set.
+  reg              offer_reg;
+  reg              read_set_reg;
+  wire             live_set = stream_tx_set[b_stream_reg];
+  wire             set_wait = b_valid_reg && !offer_reg && (live_set != read_set_reg);
+  wire             b_live = b_valid_reg && !set_wait;
+  wire             key_set = read_set_reg;
+  wire [KEY_W-1:0] key = {b_stream_reg, b_class_reg, key_set};
+  wire             key_ok = tx_key_valid[key];
+  wire             take_set = stream_tx_set[take_stream];
+  wire             read_fire = take_fire || set_wait;
+  wire [KEY_W-1:0] read_key = take_fire ? {take_stream, take_class, take_set} :
+                                          {b_stream_reg, b_class_reg, live_set};
+
+  always @(posedge clk) begin
+    if (read_fire) begin
+      read_set_reg <= read_key[0];
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Counter table
   // --------------------------------------------------------------------------
-  // One bank per key set, both read when the arbiter hands over a TLP. Writes
-  // from then on are forwarded past the read data. The increment of the last
-  // counter assigned and a counter start from a key load share the write
-  // port. A start waits while an increment writes, and no counter is assigned
-  // while a start waits, so it is written within three cycles.
+  // The table is read when the arbiter hands over a TLP, one cycle before its
+  // counter can be assigned, or again after a KEYSET. Writes from then on are
+  // forwarded past the read data. The increment of the last counter assigned
+  // and a counter start from a key load share the write port. A start waits
+  // while an increment writes, and no counter is assigned while a start
+  // waits, so it is written within three cycles.
   reg              c_valid_reg;
   reg  [KEY_W-1:0] c_key_reg;
   reg  [CTR_W-1:0] c_ctr_reg;
@@ -183,78 +195,60 @@ module spk_tx_stage #(
   wire [KEY_W-1:0] table_wr_key = c_valid_reg ? c_key_reg : start_key;
   wire [CTR_W-1:0] table_wr_data = c_valid_reg ? c_ctr_inc : start_value;
 
-  wire [        1:0] bank_ok;
-  wire [        1:0] bank_exhausted;
-  wire [2*CTR_W-1:0] bank_ctr;
+  wire [CTR_W-1:0] table_rd_data;
 
-  genvar bank;
-  generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      localparam [0:0] BANK_SET = bank;
-      wire [KEY_W-1:0] set_key = {pair, BANK_SET};
-      wire [CTR_W-1:0] rd_data;
+  spk_ram_1r1w #(
+      .WIDTH(CTR_W),
+      .DEPTH(KEY_N)
+  ) u_ctr_table (
+      .clk    (clk),
+      .wr_en  (table_wr_en),
+      .wr_addr(table_wr_key),
+      .wr_data(table_wr_data),
+      .rd_en  (read_fire),
+      .rd_addr(read_key),
+      .rd_data(table_rd_data)
+  );
 
-      spk_ram_1r1w #(
-          .WIDTH(CTR_W),
-          .DEPTH(PAIR_N)
-      ) u_ctr_table (
-          .clk    (clk),
-          .wr_en  (table_wr_en && (table_wr_key[0] == BANK_SET)),
-          .wr_addr(table_wr_key[KEY_W-1:1]),
-          .wr_data(table_wr_data),
-          .rd_en  (take_fire),
-          .rd_addr(take_pair),
-          .rd_data(rd_data)
-      );
+  // Write made with the read, or the last one to the key of the stage TLP.
+  // The write with the read is kept whatever its key, so that its key is
+  // compared after the handover and not on the arbiter's path.
+  reg             forward_valid_reg;
+  reg [KEY_W-1:0] forward_key_reg;
+  reg [CTR_W-1:0] forward_ctr_reg;
 
-      // Write made with the read, or the last one to this set's key of the
-      // stage TLP. The write with the read is kept whatever its key, so that
-      // its key is compared after the handover and not on the arbiter's path.
-      reg              forward_valid_reg;
-      reg  [KEY_W-1:0] forward_key_reg;
-      reg  [CTR_W-1:0] forward_ctr_reg;
-      wire             forward_take = table_wr_en && (table_wr_key == set_key);
+  wire forward_take = table_wr_en && (table_wr_key == key);
 
-      always @(posedge clk) begin
-        if (rst) begin
-          forward_valid_reg <= 1'b0;
-        end else if (take_fire) begin
-          forward_valid_reg <= table_wr_en;
-        end else if (forward_take) begin
-          forward_valid_reg <= 1'b1;
-        end
-        if (take_fire || forward_take) begin
-          forward_key_reg <= table_wr_key;
-          forward_ctr_reg <= table_wr_data;
-        end
-      end
-
-      // A waiting start is also forwarded, ahead of every other value.
-      reg [CTR_W-1:0] ctr_now;
-      reg             exhausted_now;
-
-      always @* begin
-        ctr_now = (forward_valid_reg && (forward_key_reg == set_key)) ? forward_ctr_reg : rd_data;
-        exhausted_now = exhausted_reg[set_key];
-        if (c_valid_reg && (c_key_reg == set_key)) begin
-          ctr_now       = c_ctr_inc;
-          exhausted_now = c_last;
-        end
-        if (start_valid && (start_key == set_key)) begin
-          ctr_now       = start_value;
-          exhausted_now = 1'b0;
-        end
-      end
-
-      assign bank_ctr[CTR_W*bank+:CTR_W] = ctr_now;
-      assign bank_exhausted[bank]        = exhausted_now;
-      assign bank_ok[bank]               = tx_key_valid[set_key];
+  always @(posedge clk) begin
+    if (rst) begin
+      forward_valid_reg <= 1'b0;
+    end else if (read_fire) begin
+      forward_valid_reg <= table_wr_en;
+    end else if (forward_take) begin
+      forward_valid_reg <= 1'b1;
     end
-  endgenerate
+    if (read_fire || forward_take) begin
+      forward_key_reg <= table_wr_key;
+      forward_ctr_reg <= table_wr_data;
+    end
+  end
 
-  wire [CTR_W-1:0] ctr = key_set ? bank_ctr[CTR_W+:CTR_W] : bank_ctr[0+:CTR_W];
-  wire             ctr_exhausted = bank_exhausted[key_set];
-  wire             key_ok = bank_ok[key_set];
+  // A waiting start is also forwarded, ahead of every other value.
+  reg [CTR_W-1:0] ctr;
+  reg ctr_exhausted;
+
+  always @* begin
+    ctr           = (forward_valid_reg && (forward_key_reg == key)) ? forward_ctr_reg : table_rd_data;
+    ctr_exhausted = exhausted_reg[key];
+    if (c_valid_reg && (c_key_reg == key)) begin
+      ctr           = c_ctr_inc;
+      ctr_exhausted = c_last;
+    end
+    if (start_valid && (start_key == key)) begin
+      ctr           = start_value;
+      ctr_exhausted = 1'b0;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Decision
@@ -303,7 +297,7 @@ module spk_tx_stage #(
 
   wire commit;
 
-  assign b_done = b_valid_reg && cmd_ok && (sends ? desc_ready : drop_ok) &&
+  assign b_done = b_live && cmd_ok && (sends ? desc_ready : drop_ok) &&
                   ((action != ACT_STREAM) || commit);
 
   // --------------------------------------------------------------------------
@@ -319,7 +313,7 @@ module spk_tx_stage #(
 
   // A first offer also waits for a counter start that would have to wait
   // behind the last increment, so no start waits while a message is offered.
-  wire offer_new = b_valid_reg && (action == ACT_STREAM) && cmd_ok && desc_ready &&
+  wire offer_new = b_live && (action == ACT_STREAM) && cmd_ok && desc_ready &&
                    !start_wait_reg && !(c_valid_reg && tx_ctr_set_valid);
 
   assign gcm_msg_valid        = offer_reg || offer_new;
@@ -341,13 +335,12 @@ module spk_tx_stage #(
     end
     if (!offer_reg) begin
       offer_ctr_reg <= ctr;
-      offer_set_reg <= key_set;
     end
   end
 
   // The key store keeps the rows of this key until the GCM takes the message.
   assign key_hold_valid = offer_reg;
-  assign key_hold_key   = {pair, offer_set_reg};
+  assign key_hold_key   = key;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -398,7 +391,7 @@ module spk_tx_stage #(
   wire [6:0] out_len = (action == ACT_CA) ? 7'd0 : b_len_reg;
   wire out_h4 = (action == ACT_CA) ? 1'b0 : b_h4_reg;
 
-  assign desc_valid = b_valid_reg && sends && cmd_ok && ((action != ACT_STREAM) || commit);
+  assign desc_valid = b_live && sends && cmd_ok && ((action != ACT_STREAM) || commit);
   assign desc_data = {
     b_bound_reg,
     b_hdr_reg[48+:TAG_W],
@@ -417,7 +410,7 @@ module spk_tx_stage #(
   // --------------------------------------------------------------------------
   // Row commands
   // --------------------------------------------------------------------------
-  wire cmd_fire = b_valid_reg && has_rows && (sends ? desc_ready : drop_ok) &&
+  wire cmd_fire = b_live && has_rows && (sends ? desc_ready : drop_ok) &&
                   ((action != ACT_STREAM) || commit);
   assign p_cmd_valid   = cmd_fire && (b_class_reg != CLASS_CPL);
   assign cpl_cmd_valid = cmd_fire && (b_class_reg == CLASS_CPL);
