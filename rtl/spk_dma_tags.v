@@ -508,7 +508,7 @@ module spk_dma_tags #(
 
   // The last verdict of a complete read is announced in its own cycle, so the
   // release can send the first beat before the tag shows ready.
-  assign verdict_ready_valid = cv_ok && !vd_wait && (state_reg[vd_tag] == ST_LIVE) &&
+  assign verdict_ready_valid = cv_valid && cv_ok && !vd_wait && (state_reg[vd_tag] == ST_LIVE) &&
       !failed_reg[vd_tag] && !released_reg[vd_tag] && !order_wait_reg[vd_tag] &&
       (left_reg[vd_tag] == {LEFT_W{1'b0}}) && (pending_reg[vd_tag] == {{(CNT_W - 1) {1'b0}}, 1'b1}) &&
       !verdict_counted && !verdict_fail;
