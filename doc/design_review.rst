@@ -215,6 +215,20 @@ held for the plan, and the design carries the fix.
        data is released only after their B responses.
      - ``make test-dma`` (posted ordering), ``make test-rx_stream`` (slow),
        ``make test-mmio`` (order). ``make test-top-review`` passes.
+   * - 7
+     - A completion whose tag failed gave its bytes back to the tag, though
+       no completion brings them again. A read whose last completion failed,
+       as a completion of a fenced function sent as a discard TLP does, kept
+       its tag for a completion timeout and its hold, and an UNLOCK after the
+       fence waited that long for quiescence.
+     - medium
+     - A failing verdict keeps its bytes counted. A failed read keeps its tag
+       until its last expected byte arrives, counting the completions dropped
+       after the failure and the bytes of a poisoned or boundary-breaking
+       completion (specification section 8.2).
+     - ``make test-dma`` (failed last verdict: function idle 16 cycles after
+       the last completion, split off the 64-byte boundary and poisoned
+       completion with the rest of the read sent).
 
 3 Protocol models
 =================
@@ -366,9 +380,9 @@ cases below. Figures are layout estimates at the slow corner from
      - The GCM descriptor and the first round-key reads are issued from the
        parser's beat while the router works, and the checks finish in
        parallel and cancel the message. Posted writes now take 23 or 24
-       cycles. Completions still take 26 to 28 cycles.
-     - ``make test-top-rx-latency``, ``make test-top-rx-latency-small``
-       (both fail on completions, listed as known issues).
+       cycles. Completions took 26 to 28 cycles until the change of
+       finding 7.
+     - ``make test-top-rx-latency``, ``make test-top-rx-latency-small``.
    * - 4
      - The receive engine split a beat into two cycles whenever a TLP tail
        and the next head met in it, so any odd frame cost a link cycle.
@@ -392,3 +406,17 @@ cases below. Figures are layout estimates at the slow corner from
      - The decode uses sized positions, a header record function and
        per-context lane runs.
      - ``make test-rx_stream``.
+   * - 7
+     - Completions were released 26 cycles after their last beat in the
+       large build and 26 to 28 in the small build, against 24, because the
+       DMA release read row 0 of a read only after its tag showed ready, four
+       cycles after the last verdict.
+     - high
+     - Row 0 of the oldest waiting read of each AXI ID is copied into a stage
+       RAM from the completion buffer write that brings it, or read ahead in
+       an idle buffer cycle. The last verdict of such a read puts the row at
+       the head of the R FIFO, and the first R beat leaves in the next cycle
+       (specification section 12.1).
+     - ``make test-dma`` (release latency, 16 reads each released in the
+       cycle after its verdict), ``make test-top-rx-latency`` (completions
+       of 64 to 256 bytes in 23 cycles).
