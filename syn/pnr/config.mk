@@ -74,6 +74,10 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_BLOCK_WC)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_BLOCK_BC)
 
+# Hold is repaired to 20 ps past zero. Extraction after routing took the
+# GCM's BC hold slack from the estimate's margin to -2.7 ps without it.
+export HOLD_SLACK_MARGIN = 20
+
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
