@@ -85,7 +85,9 @@ pnr_name_run = \
 # Synthesis for layout
 # ----------------------------------------------------------------------------
 # The reference for the equivalence check is written from the same reading
-# of the RTL, and the stages of synthesis are kept as hints for it.
+# of the RTL, and the stages of synthesis are kept as hints for it. Macros
+# that nothing reads are kept (the GCM's power table has four), because the
+# reference keeps every box and the check pairs them one to one.
 # $(1) layout, $(2) output folder
 pnr_syn_script = \
   "set_thread_count $(PNR_CORES)" \
@@ -93,7 +95,7 @@ pnr_syn_script = \
   "read_lef $(SYN_LEFS)" \
   "read_rtl -top $(PNR_TOP_$(1)) -include $(RTL_DIR) $(addprefix -define ,$(PNR_DEFINES_$(1))) $(addprefix -parameter ,$(PNR_PARAMS_$(1))) $(if $(PNR_BLACKBOXES_$(1)),-boxes_by_parameters) $(addprefix -blackbox ,$(PNR_BLACKBOXES_$(1))) $(PNR_SOURCES_$(1))" \
   "set_memory_limit $(SYN_MEMORY_BITS)" \
-  "set_design_rules -same_polarity" \
+  "set_design_rules -same_polarity -keep_macros" \
   "read_sdc $(PNR_DIR)/spk_pnr.sdc" \
   "write_reference -findings $(2)/ref.found $(2)/ref.v" \
   "synthesize -stages $(2)/stages" \
