@@ -25,9 +25,12 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 endif
 
+# The power table's register files sit in a corner, and with the platform's
+# narrow halo global routing ran out of tracks between them.
 ifneq ($(filter gcm gcm_rx,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 10 10
 endif
 
 # The hard macros of the small top stay below M7, which the top's grid and
@@ -57,7 +60,7 @@ PNR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Abstracts of the small top's GCMs and key store. Each block's Liberty
