@@ -18,14 +18,19 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.60
 endif
 
+# The small key store has no RAM macros, since its 32-row arrays are kept
+# in registers, so it is packed like the GCM.
 ifeq ($(DESIGN_NICKNAME),key_store_small)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 endif
 
+# The power table's register files sit in a corner, and with the platform's
+# narrow halo global routing ran out of tracks between them.
 ifneq ($(filter gcm gcm_rx,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 10 10
 endif
 
 # The hard macros of the small top stay below M7, which the top's grid and
@@ -55,7 +60,7 @@ PNR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Abstracts of the small top's GCMs and key store. Each block's Liberty
@@ -73,6 +78,10 @@ export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_BLOCK_WC)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_BLOCK_BC)
+
+# Hold is repaired to 20 ps past zero. Extraction after routing took the
+# GCM's BC hold slack from the estimate's margin to -2.7 ps without it.
+export HOLD_SLACK_MARGIN = 20
 
 # ----------------------------------------------------------------------------
 # Hooks
