@@ -1541,7 +1541,9 @@ MMIO read               CplD per 64-byte aligned block in address order, byte co
 MSI-X table, PBA read   CplD of 1 or 2 DW, Successful Completion (section 13.1)
 UR, CA                  Cpl without data. For a memory read, byte count is the
                         request's and lower address is its address [6:0], else
-                        byte count 4 and lower address 0
+                        byte count 4 and lower address 0. When earlier blocks of
+                        the read were completed, byte count is the bytes still
+                        owed and lower address is that of the failing block
 ======================  =========================================================
 
 9.3 Arbitration and credits

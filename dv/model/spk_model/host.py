@@ -734,10 +734,20 @@ class Environment:
 
     def mmio_error_completion(self, tlp, entry, protection):
         req = entry["tlp"]
+        byte_count = req.get_be_byte_count() or 1
+        lower = req.address & 0x7F
+        lower_alt = (req.address + req.get_first_be_offset()) & 0x7F
+        index = entry.get("error_at", 0)
+        if index > 0:
+            # after partial completions the error carries the bytes still owed
+            # and the address of the failing block (section 9.2)
+            block = entry["disp"].read_blocks[index]
+            byte_count = block["byte_count"]
+            lower = lower_alt = block["lower"]
         expect = tlps.completion(self.ep.cfg.rid(entry["func"]), req.requester_id, req.tag,
-                                 entry["error_status"], req.get_be_byte_count() or 1,
-                                 req.address & 0x7F, attr=req.attr, tc=req.tc)
-        expect.lower_alt = (req.address + req.get_first_be_offset()) & 0x7F
+                                 entry["error_status"], byte_count, lower,
+                                 attr=req.attr, tc=req.tc)
+        expect.lower_alt = lower_alt
         self.compare_completion(tlp, expect)
         self.check(protection == entry["disp"].completion_stream,
                    "error completion protection %s, expected %s"
