@@ -61,6 +61,23 @@ def usable_cores():
         return os.cpu_count() or 2
 
 
+# Targets that need the shared simulators, and those that build their own
+SHARED_PREFIX = "test-top-"
+OWN_BUILD = ("test-top-model",)
+BUILD_MEMORY_GIB = 5
+
+
+def memory_gib():
+    try:
+        with open("/proc/meminfo") as source:
+            for line in source:
+                if line.startswith("MemTotal:"):
+                    return int(line.split()[1]) / (1024 * 1024)
+    except (OSError, ValueError, IndexError):
+        pass
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", action="append", default=[],
@@ -85,18 +102,30 @@ def main():
 
     passed = failed = 0
     unexpected = []
+    # The simulators that many tests share are built first, side by side when
+    # the machine has the memory for it. The test coroutine of one top-level
+    # build takes over 4 GB to compile, so a small machine builds them one
+    # after the other. Tests that need none of them start at once and take
+    # the other workers meanwhile.
+    side_by_side = memory_gib() >= BUILD_MEMORY_GIB * max(1, len(args.build)) + 8
+    build_pool = concurrent.futures.ThreadPoolExecutor(
+        max_workers=len(args.build) if side_by_side and args.build else 1)
+    build_futures = [build_pool.submit(run_target, b, log_dir) for b in args.build]
+    shared = [t for t in order if t.startswith(SHARED_PREFIX) and t not in OWN_BUILD]
+    order = [t for t in order if t not in shared] + shared
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        # The simulators that many tests share are built first, one after the
-        # other. The test coroutine of a top-level build alone took over 4 GB
-        # to compile, so two builds at once beside the mutants can run out of
-        # memory.
-        builds = pool.submit(lambda: [run_target(b, log_dir) for b in args.build])
-        futures = dict((t, pool.submit(run_target, t, log_dir)) for t in order)
-        for target, code, results, log, seconds in builds.result():
+        futures = {}
+        for target in order:
+            if target == (shared or [None])[0]:
+                concurrent.futures.wait(build_futures)
+            futures[target] = pool.submit(run_target, target, log_dir)
+        for future in build_futures:
+            target, code, results, log, seconds = future.result()
             print("%-4s %-28s %6.0f s  [%s]" % ("PASS" if code == 0 else "FAIL", target, seconds, log))
             if code != 0:
                 failed += 1
                 unexpected.append(target)
+        build_pool.shutdown()
         for target in targets:
             target, code, results, log, seconds = futures[target].result()
             durations[target] = round(seconds, 1)
