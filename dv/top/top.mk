@@ -142,9 +142,30 @@ TOP_CASES += \
     top-fence-teardown:large:57:12000 \
     top-link-reset-axi:large:58:22000
 
-TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh \
-                $(TOP_DIR)/spk_tb_tests_keys.svh $(TOP_DIR)/spk_tb_tests_random.svh \
-                $(TOP_DIR)/spk_tb_tests_cover.svh
+# Key reload, zeroize and key-set hazards, the receive key race, and the
+# random test of the small build
+TOP_CASES += \
+    top-key-reload:large:71:25000 \
+    top-key-zeroize:large:72:25000 \
+    top-keyset-hold:large:73:20000 \
+    top-rx-key-race:large:74:120000 \
+    top-rx-key-race-small:small:75:120000 \
+    top-random-small:small:22:240000
+
+# First access after each reset, credits at their limits, MMIO read errors,
+# firmware cases, the longest DMA bursts and the MSI-X pick
+TOP_CASES += \
+    top-first-access:large:71:12000 \
+    top-first-access-small:small:72:12000 \
+    top-credit-limits:large:73:30000 \
+    top-credit-limits-small:small:79:30000 \
+    top-mmio-errors:large:74:20000 \
+    top-mmio-error-tail:large:80:12000 \
+    top-firmware:large:75:16000 \
+    top-cmd-nop:large:81:4000 \
+    top-dma-longest:large:76:8000 \
+    top-dma-longest-small:small:77:10000 \
+    top-msix-fair:large:78:6000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
