@@ -1014,6 +1014,9 @@ held. A request offered after the fence is up leaves as a discard TLP, so no
 new request of the function is first offered at ``m_tx`` from 8 cycles after
 that cycle on. A request already offered before then may still be taken later
 while ``m_tx_ready`` is low, because a held beat never changes.
+Likewise, a W beat held at ``m_mmio`` keeps its data, strobe and last flag
+when its function is fenced, and only the later beats of the write carry a
+strobe of zero.
 
 6.4 Commands
 ------------

@@ -533,36 +533,40 @@ module spk_mmio #(
   };
 
   reg evt_valid_reg;
-  reg [FUNC_W-1:0] evt_func_reg;
-  reg [3:0] evt_code_reg;
+  reg evt_read_reg;
+  reg [FUNC_W-1:0] evt_read_func_reg;
+  reg [FUNC_W-1:0] evt_write_func_reg;
+  reg [3:0] evt_read_code_reg;
   reg [127:0] evt_hdr_reg;
 
   always @(posedge clk) begin
-    if (flush) evt_valid_reg <= 1'b0;
-    else evt_valid_reg <= rd_evt || be_pop;
-  end
-
-  always @(posedge clk) begin
-    if (rd_evt) begin
-      evt_func_reg <= r_func;
-      evt_code_reg <= (rd_status == `SPK_CPL_UR) ? `SPK_EVT_UR : `SPK_EVT_CA_SENT;
-      evt_hdr_reg  <= {
-        r_req_hdr[103:96], r_req_hdr[111:104], r_req_hdr[119:112], r_req_hdr[127:120],
-        r_req_hdr[71:64],  r_req_hdr[79:72],   r_req_hdr[87:80],   r_req_hdr[95:88],
-        r_req_hdr[39:32],  r_req_hdr[47:40],   r_req_hdr[55:48],   r_req_hdr[63:56],
-        r_req_hdr[7:0],    r_req_hdr[15:8],    r_req_hdr[23:16],   r_req_hdr[31:24]
-      };
+    if (flush) begin
+      evt_valid_reg <= 1'b0;
+      evt_read_reg  <= 1'b0;
     end else begin
-      evt_func_reg <= be_head;
-      evt_code_reg <= `SPK_EVT_MMIO_WR;
-      evt_hdr_reg  <= 128'd0;
+      evt_valid_reg <= rd_evt || be_pop;
+      evt_read_reg  <= rd_evt;
     end
   end
 
+  // The read event fields load every cycle and the write event is picked at
+  // the outputs, so rd_evt drives a few flops and not the whole header.
+  always @(posedge clk) begin
+    evt_read_func_reg  <= r_func;
+    evt_write_func_reg <= be_head;
+    evt_read_code_reg  <= (rd_status == `SPK_CPL_UR) ? `SPK_EVT_UR : `SPK_EVT_CA_SENT;
+    evt_hdr_reg        <= {
+      r_req_hdr[103:96], r_req_hdr[111:104], r_req_hdr[119:112], r_req_hdr[127:120],
+      r_req_hdr[71:64],  r_req_hdr[79:72],   r_req_hdr[87:80],   r_req_hdr[95:88],
+      r_req_hdr[39:32],  r_req_hdr[47:40],   r_req_hdr[55:48],   r_req_hdr[63:56],
+      r_req_hdr[7:0],    r_req_hdr[15:8],    r_req_hdr[23:16],   r_req_hdr[31:24]
+    };
+  end
+
   assign mmio_evt_valid = evt_valid_reg;
-  assign mmio_evt_func  = evt_func_reg;
-  assign mmio_evt_code  = evt_code_reg;
-  assign mmio_evt_hdr   = evt_hdr_reg;
+  assign mmio_evt_func  = evt_read_reg ? evt_read_func_reg : evt_write_func_reg;
+  assign mmio_evt_code  = evt_read_reg ? evt_read_code_reg : `SPK_EVT_MMIO_WR;
+  assign mmio_evt_hdr   = evt_read_reg ? evt_hdr_reg : 128'd0;
 
   // --------------------------------------------------------------------------
   // Quiescence

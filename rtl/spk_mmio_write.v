@@ -186,10 +186,8 @@ module spk_mmio_write #(
     if (if_fence[w_func_reg] || !w_win_valid_reg) strb = 8'h00;
   end
 
-  // A beat offered and not taken keeps its strobe, so a link reset that
-  // arrives while it waits blanks only the beats after it. A fence still
-  // blanks the waiting beat, because no byte of a fenced function may be
-  // written.
+  // A beat offered and not taken keeps its strobe for AXI, so a fence or a
+  // link reset that arrives while it waits blanks only the beats after it.
   reg       w_held_reg;
   reg [7:0] w_held_strb_reg;
 
@@ -311,7 +309,7 @@ module spk_mmio_write #(
   assign m_mmio_awuser = {{(8 - FUNC_W) {1'b0}}, aw_user_reg};
   assign m_mmio_awvalid = aw_valid_reg;
   assign m_mmio_wdata = w_win_reg[64*w_pair_reg+:64];
-  assign m_mmio_wstrb = if_fence[w_func_reg] ? 8'h00 : w_held_reg ? w_held_strb_reg : strb;
+  assign m_mmio_wstrb = w_held_reg ? w_held_strb_reg : strb;
   assign m_mmio_wlast = (w_left_reg == 10'd1);
   assign m_mmio_wvalid = w_active_reg && !w_drop_reg && (w_win_valid_reg || w_orphan_reg) &&
       (w_left_reg != 10'd0);

@@ -73,6 +73,8 @@ module spk_mmio_chk #(
                    m_mmio_wvalid && $stable(
       m_mmio_wdata
   ) && $stable(
+      m_mmio_wstrb
+  ) && $stable(
       m_mmio_wlast
   ));
   a_ar_hold :
@@ -154,10 +156,18 @@ module spk_mmio_chk #(
   ) && $stable(
       mx_req_func
   ));
-  // no byte of a fenced function is written
+  // A fenced function writes no byte, except the beat it had already offered
+  // when the fence came, which AXI keeps unchanged until taken.
+  reg w_waiting_reg;
+
+  always @(posedge clk) begin
+    if (rst) w_waiting_reg <= 1'b0;
+    else w_waiting_reg <= m_mmio_wvalid && !m_mmio_wready;
+  end
+
   a_fence_strobe :
   assert property (@(posedge clk) disable iff (rst)
-                   m_mmio_wvalid && if_fence[w_func] |-> m_mmio_wstrb == 8'h00);
+                   m_mmio_wvalid && if_fence[w_func] && !w_waiting_reg |-> m_mmio_wstrb == 8'h00);
 
   // completions hold at most 64 bytes and never cross a 64-byte boundary
   a_cpl_size :

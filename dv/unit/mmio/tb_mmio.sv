@@ -279,6 +279,8 @@ module tb_mmio;
   req_t npreqs[$];
   int fence_func = -1;
   int fence_at = -1;
+  bit w_waiting = 1'b0;
+  int w_offer_cycle = 0;
 
   int nwrites = 0;
 
@@ -830,6 +832,10 @@ module tb_mmio;
           aw_seen++;
         end
       end
+      // first offer of the W beat
+      if (m_mmio_wvalid && !w_waiting) w_offer_cycle = cycle;
+      w_waiting = m_mmio_wvalid && !m_mmio_wready;
+
       // write data
       if (m_mmio_wvalid && m_mmio_wready) begin
         if (exp_w.size() == 0) begin
@@ -857,7 +863,8 @@ module tb_mmio;
                 w.last
                 ));
           end
-          if (fence_func >= 0 && fence_at >= 0 && cycle > fence_at && w.loose) begin
+          // a beat already offered when the fence rose keeps its strobe
+          if (fence_func >= 0 && fence_at >= 0 && w_offer_cycle > fence_at && w.loose) begin
             check(m_mmio_wstrb == 8'h00, "no strobe of a fenced function");
           end
           if (m_mmio_wlast) begin
