@@ -151,6 +151,8 @@ module spk_rx_router #(
   // Stage 1: write filter, routing ID, completion lookup, address offsets
   // ==========================================================================
   wire                    r1_adv;
+  wire                    r1_adv_idle;
+  wire                    r1_adv_ready;
   wire                    r1_valid;
   wire [      DATA_W-1:0] r1_data;
   wire [       SEG_N-1:0] r1_sop;
@@ -237,7 +239,9 @@ module spk_rx_router #(
       .cfg_vf_bar0    (cfg_vf_bar0),
       .cfg_vf_en      (cfg_vf_en),
       .cfg_num_vfs    (cfg_num_vfs),
-      .r1_adv         (r1_adv),
+      .r1_adv_idle    (r1_adv_idle),
+      .r1_adv_ready   (r1_adv_ready),
+      .rtr_ready      (rtr_ready),
       .r1_valid       (r1_valid),
       .r1_data        (r1_data),
       .r1_sop         (r1_sop),
@@ -417,7 +421,9 @@ module spk_rx_router #(
   wire                    content = open_reg || (|keep_sop);
   reg                     open_next;
 
-  assign r1_adv = r1_valid && out_free && cplq_room && cfgq_room;
+  assign r1_adv_ready = r1_valid && cplq_room && cfgq_room;
+  assign r1_adv_idle  = r1_adv_ready && !out_valid_reg;
+  assign r1_adv       = r1_adv_idle || (r1_adv_ready && rtr_ready);
 
   always @* begin
     open_next = open_reg;

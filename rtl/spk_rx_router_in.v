@@ -73,8 +73,11 @@ module spk_rx_router_in #(
     input wire                        cfg_vf_en,
     input wire [                15:0] cfg_num_vfs,
 
-    // stage 1 register, taken by stage 2 on r1_adv
-    input  wire                         r1_adv,
+    // stage 1 register, taken by stage 2 when r1_adv_idle, or when
+    // r1_adv_ready and rtr_ready
+    input  wire                         r1_adv_idle,
+    input  wire                         r1_adv_ready,
+    input  wire                         rtr_ready,
     output wire                         r1_valid,
     output wire [           DATA_W-1:0] r1_data,
     output wire [            SEG_N-1:0] r1_sop,
@@ -138,7 +141,9 @@ module spk_rx_router_in #(
   wire [SEG_N-1:0] seg_en;
   wire             split_need;
   wire             cpl_hold;
-  wire             s1_free = !r1_valid_reg || r1_adv;
+  // The output ready enters last, so that it meets the stage 1 enables
+  // through one gate and its own buffer tree.
+  wire             s1_free = !r1_valid_reg || r1_adv_idle || (r1_adv_ready && rtr_ready);
   wire             s1_take = rxp_valid && s1_free && !flush && !cpl_hold;
 
   generate
