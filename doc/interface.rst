@@ -1855,6 +1855,9 @@ last, and the message is taken in the same cycle. The registered function is
 kept until one of its vectors is taken, or dropped when it has none left that
 can be sent. A pending bit that can be sent is therefore taken at the
 earliest one cycle after its vector became pending and sendable.
+The pending bit that rule 3 sets for a request on ``s_msix`` is written in
+the cycle after the take, so the pick sees it one cycle later than PBA reads
+and later requests, which see it from the cycle after the take.
 
 The pick bounds the wait of every function. From the cycle after a vector of
 function f is pending and can be sent, at most FUNC_N - 1 MSI-X messages of

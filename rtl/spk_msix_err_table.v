@@ -149,8 +149,22 @@ module spk_msix_err_table #(
   reg [ENTRY_N-1:0] entry_send_ok;
   reg [ENTRY_N-1:0] entry_reset;
 
+  // A new request sets its pending bit one cycle after it is taken. Until
+  // then the bit is merged into every read of the pending flops, except the
+  // pick, so the held request still blocks a second message and shows in
+  // the PBA.
+  reg               pend_set_reg;
+  reg [ENTRY_W-1:0] pend_set_entry_reg;
+  reg [ENTRY_N-1:0] pend_view;
+
+  always @* begin
+    for (i = 0; i < ENTRY_N; i = i + 1) begin
+      pend_view[i] = pend_reg[i] || (pend_set_reg && pend_set_entry_reg == ENTRY_W'(i));
+    end
+  end
+
   // Padded to a power of two for reads at a computed index
-  wire [ENTRY_P-1:0] pend_pad = ENTRY_P'(pend_reg);
+  wire [ENTRY_P-1:0] pend_pad = ENTRY_P'(pend_view);
   wire [ENTRY_P-1:0] mask_pad = ENTRY_P'(mask_reg);
 
   always @* begin
@@ -331,7 +345,7 @@ module spk_msix_err_table #(
 
   // The DOE vector follows the rules of a new request on PF vector 0
   wire doe_drop = if_fence[0] || !cfg_msix_en[0];
-  wire doe_hold = pend_reg[0] || mask_reg[0] || cfg_msix_mask[0] || !cfg_bm_en[0];
+  wire doe_hold = pend_view[0] || mask_reg[0] || cfg_msix_mask[0] || !cfg_bm_en[0];
   wire doe_send = doe_take && !doe_drop && !doe_hold;
   wire doe_set_pend = doe_take && !doe_drop && doe_hold;
   wire new_pend = new_take && !req_drop && req_hold;
@@ -433,6 +447,20 @@ module spk_msix_err_table #(
   // --------------------------------------------------------------------------
   // Mask, pending and DOE request updates
   // --------------------------------------------------------------------------
+  // A function reset in the cycle of the take cancels the held set, as it
+  // would have cleared the bit.
+  wire new_pend_reset = (func_reset_valid && func_reset_func == req_func) ||
+      (vf_reset_all && req_entry >= ENTRY_W'(PF_VEC));
+
+  always @(posedge clk) begin
+    if (rst || link_reset) begin
+      pend_set_reg <= 1'b0;
+    end else begin
+      pend_set_reg <= new_pend && !new_pend_reset;
+    end
+    pend_set_entry_reg <= req_entry;
+  end
+
   always @(posedge clk) begin
     if (rst || link_reset) begin
       mask_reg       <= {ENTRY_N{1'b1}};
@@ -442,8 +470,8 @@ module spk_msix_err_table #(
       if (wr_dw[3]) begin
         mask_reg[host_entry] <= wr_mask;
       end
-      if (new_pend) begin
-        pend_reg[req_entry] <= 1'b1;
+      if (pend_set_reg) begin
+        pend_reg[pend_set_entry_reg] <= 1'b1;
       end
       if (doe_set_pend) begin
         pend_reg[0] <= 1'b1;
@@ -490,7 +518,7 @@ module spk_msix_err_table #(
   always @* begin
     pba_value = 32'd0;
     if (host_pf) begin
-      pba_value = pend_reg[31:0];
+      pba_value = pend_view[31:0];
     end else begin
       for (i = 0; i < VF_VEC; i = i + 1) begin
         pba_value[i] = pend_pad[entry_of(mx_req_func, 5'(i))];
