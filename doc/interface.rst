@@ -1038,6 +1038,9 @@ held. A request offered after the fence is up leaves as a discard TLP, so no
 new request of the function is first offered at ``m_tx`` from 8 cycles after
 that cycle on. A request already offered before then may still be taken later
 while ``m_tx_ready`` is low, because a held beat never changes.
+Likewise, a W beat held at ``m_mmio`` keeps its data, strobe and last flag
+when its function is fenced, and only the later beats of the write carry a
+strobe of zero.
 
 6.4 Commands
 ------------
@@ -1997,6 +2000,9 @@ last, and the message is taken in the same cycle. The registered function is
 kept until one of its vectors is taken, or dropped when it has none left that
 can be sent. A pending bit that can be sent is therefore taken at the
 earliest one cycle after its vector became pending and sendable.
+The pending bit that rule 3 sets for a request on ``s_msix`` is written in
+the cycle after the take, so the pick sees it one cycle later than PBA reads
+and later requests, which see it from the cycle after the take.
 
 The pick bounds the wait of every function. From the cycle after a vector of
 function f is pending and can be sent, at most FUNC_N - 1 MSI-X messages of
