@@ -89,7 +89,14 @@ top-credits                                    Transmit and receive credits exha
 top-special                                    Unsupported TLPs, bad lengths, UR and CA completions
 top-counter-max, top-counter-queue             Counters at their maximum and exhausted sub-streams
 top-review                                     Cases of the design review table
-top-random, top-random-2                       Random mixed traffic with backpressure
+top-random, top-random-2, top-random-small    Random traffic of every function and stream, both key
+                                               sets, key loads, KEYSET, error completions, MMIO
+                                               SLVERR and ``rst``, at least 10,000 TLPs each way
+top-random-events                              The random test with stream failures, locked-field
+                                               writes, FLR and ``link_reset``
+top-key-reload, top-key-zeroize                Transmit key reload and zeroization under waiting TLPs
+top-keyset-hold                                KEYSET while TLPs wait for credits
+top-rx-key-race, top-rx-key-race-small         Receive key load racing the first TLPs under it
 top-keyset-beat                                Key-set switch in the beat of an old-key tail
 top-lock-beat                                  Locked-field write beside a trusted MMIO write
 top-tag-fail                                   Tag failure on the third of four completions
