@@ -442,6 +442,8 @@ cases below. Figures are layout estimates at the slow corner from
      - The pick is two-level round robin, function then vector, with the
        function registered between the levels and one message per cycle.
        Specification section 13.2 gives the bound of FUNC_N - 1 messages.
+       A new request sets its pending bit one cycle after it is taken, and
+       the PBA read and later requests see the held bit in that cycle.
      - ``make test-msix-err`` (fair), ``make test-top-msix-fair``.
    * - 10
      - Completions were released 26 cycles after their last beat in the
@@ -457,6 +459,16 @@ cases below. Figures are layout estimates at the slow corner from
      - ``make test-dma`` (release latency, 16 reads each released in the
        cycle after its verdict), ``make test-top-rx-latency`` (completions
        of 64 to 256 bytes in 23 cycles).
+   * - 11
+     - A W beat waiting on ``m_mmio`` with ``m_mmio_wready`` low changed its
+       strobe when ``link_reset`` rose or its function was fenced, which AXI
+       forbids.
+     - medium
+     - The waiting beat keeps its data, strobe and last flag until it is
+       taken. Later beats of a fenced function carry a zero strobe
+       (specification section 6.3).
+     - ``make test-mmio`` (fence cases), the checker assertion ``a_w_hold``
+       in every top-level test, ``make test-top-random-events``.
 
 6 Key hazards under traffic
 ===========================
