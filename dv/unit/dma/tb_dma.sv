@@ -255,8 +255,10 @@ module tb_dma;
   int timeout_evts[int];
   int timeout_evt_total = 0;
 
+  // The event valid is reset synchronously, so it holds its initial value
+  // until the first edge under reset and is ignored while reset is asserted.
   always @(posedge clk) begin
-    if (dma_evt_valid) begin
+    if (!rst && dma_evt_valid) begin
       int f;
       f = int'(dma_evt_func);
       timeout_evts[f] = timeout_evts.exists(f) ? timeout_evts[f] + 1 : 1;
