@@ -1086,9 +1086,12 @@ module tb_dma;
           req[ri].failed = 1;
         end
         // The first completion ends 32 bytes into a 64-byte block, and the
-        // rest follows on the boundary.
+        // rest follows on the boundary. An MRd too short for that cut, such
+        // as the 32-byte head of a burst split at the MRRS boundary, is cut
+        // after 16 bytes instead so that bytes still follow.
         if (r.mode == M_SPLIT && r.ncpl == 0) begin
           automatic int cut = ((r.addr + r.offset) % 64 == 0) ? 32 : 64;
+          if (cut >= r.bytes) cut = 16;
           cl_len_dw <= 11'(cut / 4);
           now.expect_hit = 0;
           now.bytes = cut;
