@@ -255,8 +255,10 @@ module tb_dma;
   int timeout_evts[int];
   int timeout_evt_total = 0;
 
+  // The event valid is reset synchronously, so it holds its initial value
+  // until the first edge under reset and is ignored while reset is asserted.
   always @(posedge clk) begin
-    if (dma_evt_valid) begin
+    if (!rst && dma_evt_valid) begin
       int f;
       f = int'(dma_evt_func);
       timeout_evts[f] = timeout_evts.exists(f) ? timeout_evts[f] + 1 : 1;
@@ -1084,9 +1086,12 @@ module tb_dma;
           req[ri].failed = 1;
         end
         // The first completion ends 32 bytes into a 64-byte block, and the
-        // rest follows on the boundary.
+        // rest follows on the boundary. An MRd too short for that cut, such
+        // as the 32-byte head of a burst split at the MRRS boundary, is cut
+        // after 16 bytes instead so that bytes still follow.
         if (r.mode == M_SPLIT && r.ncpl == 0) begin
           automatic int cut = ((r.addr + r.offset) % 64 == 0) ? 32 : 64;
+          if (cut >= r.bytes) cut = 16;
           cl_len_dw <= 11'(cut / 4);
           now.expect_hit = 0;
           now.bytes = cut;
