@@ -97,6 +97,15 @@ def main():
     only = set(sys.argv[1:])
     rows = [row for row in csv.DictReader((l for l in open(TABLE) if not l.startswith("#")), delimiter="\t")
             if row["unit"] in units and (not only or row["id"] in only)]
+    drawn = {row["id"] for row in rows}
+    # A waived row has its reason in the waiver file and is run only when
+    # named, because a row that hangs in zero simulated time holds a worker
+    # until the time limit.
+    for row in rows:
+        if row["id"] in waived and row["id"] not in only:
+            print("mutant %3s %-10s %-28s %s" % (row["id"], row["unit"], row["file"] + ":" + row["line"],
+                                                 "waived, not run"))
+    rows = [row for row in rows if row["id"] not in waived or row["id"] in only]
     jobs = int(os.environ.get("TEST_JOBS", max(1, usable_cores() // 2)))
     survivors = []
     killed = 0
@@ -107,7 +116,7 @@ def main():
                 killed += 1
             elif row["id"] not in waived:
                 survivors.append(row["id"])
-    print("mutants: %d killed, %d not killed, %d waived" % (killed, len(survivors), len(waived & {r["id"] for r in rows})))
+    print("mutants: %d killed, %d not killed, %d waived" % (killed, len(survivors), len(waived & drawn)))
     return 1 if survivors else 0
 
 
