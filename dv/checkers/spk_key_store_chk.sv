@@ -288,21 +288,16 @@ module spk_key_store_chk #(
   for (genvar d = 0; d < 2; d++) begin : g_dir
 
     // The receive side starts a TLP before its stream lookup, which drops a
-    // TLP whose key is invalid, so only transmit reads are checked. A transmit
-    // read must find the key valid, or its rows untouched since the key was
-    // last valid, which is the case of a message that waited across the start
-    // of a load or zeroization.
+    // TLP whose key is invalid, so only transmit reads are checked. A read of
+    // a key whose valid bit has cleared belongs to the held message, which was
+    // offered while the key was valid, and only while no wave has reached that
+    // key since the offer.
     localparam bit READ_VALID = (d == 1);
     logic hold_now;
 
     always_comb hold_now = (d == 1) && tx_hold_valid;
 
-    // Keys whose rows were rewritten since they were last valid
-    logic [   KEY_N-1:0] rewritten;
-    logic [   KEY_N-1:0] clean_hist    [STAGE_N];
-
-    // Valid bits seen by a message that started k cycles ago
-    logic [   KEY_N-1:0] valid_hist    [STAGE_N];
+    // Idle cycles seen by a message that started k cycles ago
     logic                idle_hist     [STAGE_N];
     logic [   KEY_N-1:0] valid_prev;
     logic                load_end_prev;
@@ -314,21 +309,12 @@ module spk_key_store_chk #(
     wire [KEY_N-1:0] newly_valid = key_valid[d] & ~valid_prev;
 
     always_comb begin
-      valid_hist[0] = key_valid[d];
-      clean_hist[0] = ~rewritten;
-      idle_hist[0]  = idle && diag_reads;
+      idle_hist[0] = idle && diag_reads;
     end
 
     always_ff @(posedge clk) begin
-      if (rst) begin
-        rewritten <= {KEY_N{1'b1}};
-      end else begin
-        rewritten <= (rewritten & ~newly_valid) | (h_wr_en[d] ? (KEY_N'(1) << h_wr_key[d]) : '0);
-      end
       for (int k = 1; k < STAGE_N; k++) begin
-        valid_hist[k] <= valid_hist[k-1];
-        clean_hist[k] <= clean_hist[k-1];
-        idle_hist[k]  <= idle_hist[k-1];
+        idle_hist[k] <= idle_hist[k-1];
       end
       valid_prev    <= key_valid[d];
       wr_en_prev    <= rst ? 14'd0 : wr_en[d][13:0];
@@ -336,6 +322,46 @@ module spk_key_store_chk #(
       wr_key_prev   <= wr_key[d][14*KEY_W-1:0];
       load_end_prev <= wr_en[d][STAGE_N-1] && !wr_zero[d][STAGE_N-1];
       load_end_key  <= wr_key[d][KEY_W*(STAGE_N-1)+:KEY_W];
+    end
+
+    // Held message
+    // A hold starts in the cycle after the offer, so the offer saw valid_prev.
+    // Its key stays clean until a wave of that key starts.
+    logic hold_prev;
+    logic hold_start;
+    logic hold_clean;
+    logic hold_clean_reg;
+
+    always_comb begin
+      hold_start = hold_now && !hold_prev;
+      hold_clean = hold_start ? valid_prev[tx_hold_key] : hold_clean_reg;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        hold_prev      <= 1'b0;
+        hold_clean_reg <= 1'b0;
+      end else begin
+        hold_prev      <= hold_now && !(h_rd_en[d] && h_rd_key[d] == tx_hold_key);
+        hold_clean_reg <= hold_clean && !(h_wr_en[d] && h_wr_key[d] == tx_hold_key);
+      end
+    end
+
+    // Reads allowed at the start, carried along the round-key stages
+    logic read_ok;
+    logic first_ok;
+    logic ok_hist[STAGE_N];
+
+    always_comb begin
+      read_ok = (hold_now && h_rd_key[d] == tx_hold_key) ? hold_clean :
+                key_valid[d][h_rd_key[d]];
+      first_ok = (hold_now && rd_key[d][KEY_W-1:0] == tx_hold_key) ? hold_clean :
+                 key_valid[d][rd_key[d][KEY_W-1:0]];
+      ok_hist[0] = first_ok;
+    end
+
+    always_ff @(posedge clk) begin
+      for (int k = 1; k < STAGE_N; k++) ok_hist[k] <= ok_hist[k-1];
     end
 
     // Gap handshake
@@ -374,11 +400,9 @@ module spk_key_store_chk #(
 
     ap_h_read_valid :
     assert property (@(posedge clk) disable iff (rst)
-      READ_VALID && h_rd_en[d] |->
-      valid_hist[0][h_rd_key[d]] || clean_hist[0][h_rd_key[d]] || idle_hist[0]);
+      READ_VALID && h_rd_en[d] |-> read_ok || idle_hist[0]);
 
     for (genvar k = 0; k < STAGE_N; k++) begin : g_stage
-      wire [KEY_W-1:0] read_key = rd_key[d][KEY_W*k+:KEY_W];
       wire [KEY_W-1:0] write_key = wr_key[d][KEY_W*k+:KEY_W];
 
       ap_no_collision :
@@ -389,8 +413,7 @@ module spk_key_store_chk #(
 
       ap_read_valid :
       assert property (@(posedge clk) disable iff (rst)
-        READ_VALID && rd_en[d][k] |->
-        valid_hist[k][read_key] || clean_hist[k][read_key] || idle_hist[k]);
+        READ_VALID && rd_en[d][k] |-> ok_hist[k] || idle_hist[k]);
 
       if (k > 0) begin : g_follow
         wire [KEY_W-1:0] prior_key = wr_key_prev[KEY_W*(k-1)+:KEY_W];
