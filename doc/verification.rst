@@ -89,9 +89,10 @@ top-credits                                    Transmit and receive credits exha
 top-special                                    Unsupported TLPs, bad lengths, UR and CA completions
 top-counter-max, top-counter-queue             Counters at their maximum and exhausted sub-streams
 top-review                                     Cases of the design review table
-top-random, top-random-2, top-random-small    Random traffic of every function and stream, both key
+top-random, top-random-2                       Random traffic of every function and stream, both key
                                                sets, key loads, KEYSET, error completions, MMIO
                                                SLVERR and ``rst``, at least 10,000 TLPs each way
+top-random-small                               The same random test in the small build
 top-random-events                              The random test with stream failures, locked-field
                                                writes, FLR and ``link_reset``
 top-key-reload, top-key-zeroize                Transmit key reload and zeroization under waiting TLPs
