@@ -96,10 +96,18 @@ module spk_tdi_chk #(
       logic [`SPK_IF_W-1:0] state_q;
       logic                 quiet_q;
       logic                 scrub_q;
+      // They take reset values with rst, so the state change that rst
+      // itself makes is not taken for an UNLOCK in the cycle after it.
       always @(posedge clk) begin
-        state_q <= state;
-        quiet_q <= if_quiescent[g];
-        scrub_q <= scrub_req[g];
+        if (rst) begin
+          state_q <= `SPK_IF_UNLOCKED;
+          quiet_q <= 1'b1;
+          scrub_q <= 1'b0;
+        end else begin
+          state_q <= state;
+          quiet_q <= if_quiescent[g];
+          scrub_q <= scrub_req[g];
+        end
       end
 
       // The request follows a settled quiescence with both blocks up, which
