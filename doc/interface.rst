@@ -1382,6 +1382,15 @@ by the router, so that it meets the fence and is treated the same way. A
 completion for a tag orphaned by a timeout is dropped and logged as
 unexpected.
 
+A completion that a failed stream drops (section 8.4) counts toward the
+retirement of its tag in the same way, when it names an outstanding tag of
+its function with the read's protection and its byte count and lower address
+agree with the bytes the tag still expects. This holds also when it was
+looked up before the failure and its verdict comes after it. An UNLOCK after
+a stream failure therefore waits only for the completions that the host
+still owes, and for a completion timeout only when the host sends none of
+them.
+
 A completion timeout is logged in the function that issued the read, with a
 header of zero, at most TAG_N cycles after the read ends with SLVERR. A read
 that had already failed for another reason logs no timeout.
@@ -1601,7 +1610,9 @@ write. Each such completion records the number of posted writes received
 before it, and its read data is released on ``s_dma`` only after the B
 responses of those writes have returned. A posted write of a fenced function
 that is dropped counts as finished. A completion with Relaxed Ordering set is
-released as soon as its read is complete.
+released as soon as its read is complete. A read is released only when every
+completion of it may be, so a later completion with Relaxed Ordering set does
+not lift the wait of an earlier one without it.
 
 10.2 Transmit ordering
 ----------------------
