@@ -484,13 +484,16 @@ module spk_dma_tags #(
         age_reg[t] <= age_reg[t] + 1'b1;
       end
 
+      // A verdict that need not wait, one with Relaxed Ordering among them,
+      // leaves the wait of an earlier completion of the read in place,
+      // because that completion's data must still follow its posted writes.
       if (rst || ev_alloc[t]) begin
         order_wait_reg[t]  <= 1'b0;
         order_epoch_reg[t] <= {EPOCH_W{1'b0}};
       end else if (ev_link[t]) begin
         order_wait_reg[t] <= 1'b0;
-      end else if (ev_verdict[t] && cv_ok) begin
-        order_wait_reg[t]  <= vd_wait;
+      end else if (ev_verdict[t] && vd_wait) begin
+        order_wait_reg[t]  <= 1'b1;
         order_epoch_reg[t] <= vd_epoch;
       end else if (ev_ordered[t]) begin
         order_wait_reg[t] <= 1'b0;
