@@ -228,7 +228,10 @@ held for the plan, and the design carries the fix.
        completion (specification section 8.2).
      - ``make test-dma`` (failed last verdict: function idle 16 cycles after
        the last completion, split off the 64-byte boundary and poisoned
-       completion with the rest of the read sent).
+       completion with the rest of the read sent). In
+       ``make test-top-random-events``, which still fails for the transmit
+       fence, every UNLOCK after the 13 stream failures of its seed ends
+       within the command's poll limit.
 
 3 Protocol models
 =================
@@ -527,3 +530,34 @@ against the reference model.
      - ``make test-top-rx-key-race`` and ``make test-top-rx-key-race-small``.
        No unit test reaches the case, because the key store and the receive
        engine meet only at the top level.
+
+7 Fence and ordering review
+===========================
+
+A reading of the DMA read release against sections 8.2 and 10.1 of the
+specification found the case below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A read of two completions, the first without Relaxed Ordering and
+       received after a posted write whose B response has not returned, and
+       the second with Relaxed Ordering set. The second verdict cleared the
+       wait that the first had set, so the read's data left on ``s_dma``
+       ahead of the B response. The MRd carries no attributes, so only a
+       host that sets the bit on its own completions reaches the case.
+     - low
+     - A verdict that need not wait leaves an earlier wait of its read and
+       its epoch in place. Only the turn of that epoch clears it
+       (specification section 10.1).
+     - No test reaches the case yet, because every completion of one read
+       carries the same Relaxed Ordering bit in the DMA unit test and in the
+       model's host. ``make test-dma`` passes with the change.
+
