@@ -55,7 +55,9 @@ module spk_key_load #(
   // Datapath registers, not reset
   reg [127:0] rk_reg[0:ROUND_N-1];
   reg [127:0] aes_reg;
-  reg [127:0] sub_reg;
+  reg [31:0] sub_word_reg;
+  reg [63:0] sbox_high_reg;
+  reg [255:0] sbox_low_reg;
   reg [127:0] power_reg;
   reg [254:0] wide_reg;
   reg [127:0] h_reg[0:POWER_N-1];
@@ -64,7 +66,9 @@ module spk_key_load #(
   // Next round key
   // --------------------------------------------------------------------------
   // rk_reg[13] and rk_reg[14] hold the two newest round keys. In round r the
-  // pair is (r-1, r) and round key r+1 is formed.
+  // pair is (r-1, r) and round key r+1 is formed. The S-box output is
+  // registered in the first cycle of the round, because the pair only
+  // changes at its end.
   wire [127:0] older_rk = rk_reg[ROUND_N-2];
   wire [127:0] newer_rk = rk_reg[ROUND_N-1];
   wire [31:0] sub_word;
@@ -96,8 +100,8 @@ module spk_key_load #(
 
   // The running XOR of the older words is formed beside the S-box, so the
   // substituted word passes a single XOR on its way to every word
-  wire [ 31:0] rot_word = {sub_word[7:0], sub_word[31:8]};
-  wire [ 31:0] temp_word = step_reg[0] ? (rot_word ^ {24'd0, rcon}) : sub_word;
+  wire [ 31:0] rot_word = {sub_word_reg[7:0], sub_word_reg[31:8]};
+  wire [ 31:0] temp_word = step_reg[0] ? (rot_word ^ {24'd0, rcon}) : sub_word_reg;
   wire [ 31:0] older01 = older_rk[31:0] ^ older_rk[63:32];
   wire [ 31:0] older012 = older01 ^ older_rk[95:64];
   wire [ 31:0] older0123 = older012 ^ older_rk[127:96];
@@ -111,41 +115,67 @@ module spk_key_load #(
   // Hash key round and power multiply
   // --------------------------------------------------------------------------
   // A hash key round and a power each take two cycles, because neither fits
-  // one. The round registers SubBytes, and the power its partial products.
-  wire [127:0] sub_out;
+  // one. The power registers its partial products. The round splits SubBytes
+  // across both cycles: the first registers the high nibble of each byte and
+  // the low nibble decoded one-hot, and the second looks up the sixteen
+  // entries of the high nibble and picks one by the decoded low nibble.
+  wire [ 63:0] sbox_high_next;
+  wire [255:0] sbox_low_next;
+  wire [127:0] sub_state;
   wire [127:0] round_out;
   wire [190:0] low_half;
   wire [190:0] high_half;
   wire [254:0] wide = {64'd0, low_half} ^ {high_half, 64'd0};
   wire [127:0] product;
 
+  genvar low;
   generate
     for (byte_index = 0; byte_index < 16; byte_index = byte_index + 1) begin : g_round_sbox
-      spk_aes_sbox u_sbox (
-          .in_byte (aes_reg[8*byte_index+:8]),
-          .out_byte(sub_out[8*byte_index+:8])
-      );
+      wire [  3:0] high = sbox_high_reg[4*byte_index+:4];
+      wire [ 15:0] low_onehot = sbox_low_reg[16*byte_index+:16];
+      wire [127:0] entries;
+      reg  [  7:0] value;
+
+      assign sbox_high_next[4*byte_index+:4]  = aes_reg[8*byte_index+4+:4];
+      assign sbox_low_next[16*byte_index+:16] = 16'd1 << aes_reg[8*byte_index+:4];
+
+      for (low = 0; low < 16; low = low + 1) begin : g_entry
+        spk_aes_sbox u_sbox (
+            .in_byte ({high, low[3:0]}),
+            .out_byte(entries[8*low+:8])
+        );
+      end
+
+      integer entry;
+      always @(*) begin
+        value = 8'd0;
+        for (entry = 0; entry < 16; entry = entry + 1) begin
+          value = value | ({8{low_onehot[entry]}} & entries[8*entry+:8]);
+        end
+      end
+
+      assign sub_state[8*byte_index+:8] = value;
     end
   endgenerate
 
   // ShiftRows: byte 4c+r comes from byte 4((c+r) mod 4)+r
   wire [127:0] shift_state = {
-    sub_reg[95:88],
-    sub_reg[55:48],
-    sub_reg[15:8],
-    sub_reg[103:96],
-    sub_reg[63:56],
-    sub_reg[23:16],
-    sub_reg[111:104],
-    sub_reg[71:64],
-    sub_reg[31:24],
-    sub_reg[119:112],
-    sub_reg[79:72],
-    sub_reg[39:32],
-    sub_reg[127:120],
-    sub_reg[87:80],
-    sub_reg[47:40],
-    sub_reg[7:0]
+    sub_state[95:88],
+    sub_state[55:48],
+    sub_state[15:8],
+    sub_state[103:96],
+    sub_state[63:56],
+    sub_state[23:16],
+    sub_state[111:104],
+    sub_state[71:64],
+    sub_state[31:24],
+    sub_state[119:112],
+    sub_state[79:72],
+    sub_state[39:32],
+    sub_state[127:120],
+    sub_state[87:80],
+    sub_state[47:40],
+    sub_state[7:0]
   };
 
   // MixColumns
@@ -282,10 +312,12 @@ module spk_key_load #(
       for (index = 0; index < POWER_N; index = index + 1) begin
         h_reg[index] <= 128'd0;
       end
-      aes_reg   <= 128'd0;
-      sub_reg   <= 128'd0;
-      power_reg <= 128'd0;
-      wide_reg  <= 255'd0;
+      aes_reg       <= 128'd0;
+      sub_word_reg  <= 32'd0;
+      sbox_high_reg <= 64'd0;
+      sbox_low_reg  <= 256'd0;
+      power_reg     <= 128'd0;
+      wide_reg      <= 255'd0;
     end else begin
       if (state_reg == ST_IDLE && start) begin
         rk_reg[ROUND_N-2] <= start_data[127:0];
@@ -294,7 +326,9 @@ module spk_key_load #(
       end
 
       if (state_reg == ST_EXPAND && !second_reg) begin
-        sub_reg <= sub_out;
+        sub_word_reg  <= sub_word;
+        sbox_high_reg <= sbox_high_next;
+        sbox_low_reg  <= sbox_low_next;
       end
       if (state_reg == ST_EXPAND && second_reg) begin
         aes_reg <= round_out;
