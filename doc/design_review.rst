@@ -472,6 +472,19 @@ cases below. Figures are layout estimates at the slow corner from
        (specification section 6.3).
      - ``make test-mmio`` (fence cases), the checker assertion ``a_w_hold``
        in every top-level test, ``make test-top-random-events``.
+   * - 12
+     - The key load's round key schedule ran an S-box lookup and the word
+       XORs in one cycle, and the first cycle of its hash key round held a
+       whole S-box lookup. spk_key_store met 2,083 ps by 8 ps in the layout
+       estimate.
+     - medium
+     - The S-box word of the round key is registered in the first cycle of
+       its round. The hash key round registers the high nibble and the
+       decoded low nibble of each byte in the first cycle and finishes the
+       lookup in the second. A load keeps its cycle count. The estimate is
+       +72 ps, still under the 100 ps margin.
+     - ``make test-key_store``, ``make synth-spk_key_store``,
+       ``make test-top-stream``.
 
 6 Key hazards under traffic
 ===========================
