@@ -105,74 +105,90 @@ unless the small build is named.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Unit tests, both builds | every unit test passes | all pass | `make test` |
-| Top-level tests of host MMIO, DMA in clear and on a stream, credits, resets, random traffic, MSI-X and DOE, both builds | pass | all pass | `make test` |
-| Top-level tests of fences, resets, lock enforcement and error logging under traffic | pass | all pass | `make test` |
+| Top-level tests | {TOPTESTS} | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
-| Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
-| Receive idle beats, 20,000 256-byte posted writes on 16 streams | 85.5% | at most 5% | `make test-top-perf-posted` |
-| Receive idle beats, 20,000 256-byte stream completions | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-cpl` |
-| Mixed receive traffic of 4 to 256 bytes at full rate | no beat refused within the credits | none refused | `make test-top-perf-mixed` |
+| Transmit idle beats, 20,000 256-byte posted writes on 16 streams | {TXIDLE} | at most 5% | `make test-top-perf-posted` |
+| Receive idle beats, 20,000 256-byte posted writes on 16 streams | {RXIDLE} | at most 5% | `make test-top-perf-posted` |
+| Receive idle beats, 20,000 256-byte stream completions | {CPLIDLE} | at most 5% | `make test-top-perf-cpl` |
 | Receive stream engine at full rate with two starts per beat, stream posted writes and completions of 4 to 256 bytes, both builds | no beat refused | none refused | `make test-rx_stream-rate` |
-| Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each | 0 cycles on `m_tx` and on `s_rx` | at most 2 | `make test-top-perf-events` |
-| Receive release of posted writes, every size from 4 to 256 bytes | 23 cycles | at most 24 | `make test-top-rx-latency` |
-| Receive release of completions of 64 to 256 bytes | 23 cycles (large build); the small build was not run after the release change | at most 24 | `make test-top-rx-latency`, `make test-top-rx-latency-small` |
+| Mixed receive traffic of 4 to 256 bytes, clear and on streams, two starts per beat in every order | {RXMIXED} | none refused | `make test-top-rx-mixed` |
+| Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each | {EVENTS} | at most 2 | `make test-top-perf-events` |
+| Receive release, posted writes of every size from 4 to 256 bytes and completions of one to four beats, every start | {LATLARGE} | at most 24 | `make test-top-rx-latency` |
+| Receive release, small build, posted writes and completions of one to eight beats, every start | {LATSMALL} | at most 24 | `make test-top-rx-latency-small` |
 | Transmit, last W beat to first TLP beat | within 30 cycles on every write the test times | at most 30 | `make test-top-dma-clear` |
 | No new request at `m_tx` from 8 cycles after a locked-field write, no R data after it | held for a write of each of six filter classes (checker assertions) | | `make test-top-fence-write` |
 | MSI-X requests at full rate on `s_msix` | 600 requests, every MWr counted against the model | none lost | `make test-top-msix-burst` |
+| MSI-X pick with every vector of every function pending | at most 63 messages of other functions between two of one function, PF and VF 63 alternate | FUNC_N - 1 | `make test-msix-err` |
 | Parser and router, last beat in to last beat out | 4 cycles | | `make test-rx_router` |
 | Locked-field write, last beat to ERROR event | 3 cycles | | `make test-rx_router` |
 | Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
-| DMA release, last verdict to first R beat | 4 cycles | | `make test-dma` |
-| Interleaved 64-byte completions | one row a cycle | full rate | `make test-dma` |
-| Line and branch coverage, total | 99.2% of lines, 99.4% of branches (132 runs merged; failing runs write no coverage) | at least 90% each | `make coverage` |
-| Cover points of the test plan | 109 of 146 hit, 37 waived | every point hit | `make coverage` |
-| `make ci` wall time, clean clone, 8 cores | 50 minutes | 30 minutes | `.ci/run` |
-| Mutants | 30 rows: 29 killed, 1 waived as equivalent | at most 2 waived | `make mutants` |
-| Protocol models | both pass (1.0 and 1.8 million states) | | `make model` |
+| DMA release, last verdict to first R beat | 1 cycle | | `make test-dma` |
+| Line and branch coverage, total | {COV} | at least 90% each | `make coverage` |
+| Cover points of the test plan | {COVPTS} | every point hit | `make coverage` |
+| `make ci` wall time, clean clone, 8 cores | {CITIME} | 30 minutes | `.ci/run` |
+| Mutants | {MUTANTS} | at most 2 waived | `make mutants` |
+| Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
 
 The synthesis figures below are the worst setup slack of the layout estimate
-at 2,083 ps and the slow corner, from `make synth`. The target is a margin of
-100 ps for placement. They were not repeated after the latest changes to
-spk_rx_router (split in three, and a completion held for one cycle after a
-locked-field write), spk_dma (two completion buffer writes per cycle),
-spk_mmio (split in four), spk_tx_stream (the
-transmit stage holds a message until the GCM takes it), spk_cfg and spk_tdi
-(the fast fence of a function-level reset), so the figures of those units and
-of spk_top predate this release's RTL.
+at 2,083 ps and the slow corner, from `make synth-<unit>` and
+`make synth-top`. The target is a margin of 100 ps for placement. Each unit
+was synthesized on its own RTL as it stood after its last change, except
+spk_key_store, spk_rx_parser, spk_dma, spk_apb and spk_doe, whose figures
+predate the changes of this release (the two completion buffer writes and
+the staged release row of spk_dma, the hold port of spk_key_store). spk_top
+was synthesized once on an intermediate RTL that held the MSI-X and GCM
+changes but not the receive, transmit, key store and DMA changes, and is not
+a figure of this release's RTL. Figures of repeated runs differ by tens of
+picoseconds.
 
-| Design | Estimate (ps) | Cells | Macros | Worst path |
-|---|---|---|---|---|
-| spk_gcm | -24 | 706,284 | 46 | GHASH take count to the input ready |
-| spk_key_store | +117 | 55,093 | 92 | key load round |
-| spk_rx_parser | +133 | 9,469 | 0 | header check |
-| spk_rx_router | +45 | 17,755 | 0 | function select to the error completion queue |
-| spk_rx_stream | +2 | 67,998 | 34 | input skid register to the open tag |
-| spk_tx_stream | +4 | 100,649 | 26 | output FIFO pointer to bypass |
-| spk_dma | +21 | 78,618 | 8 | completion tag to the lower address table |
-| spk_mmio | +8 | 24,215 | 0 | read queue function to the burst count |
-| spk_cfg | +12 | 15,137 | 1 | write data to the filter decision |
-| spk_tdi | +380 | 10,442 | 0 | FLR event to the fence |
-| spk_apb | +804 | 2,321 | 0 | address decode |
-| spk_msix_err | +65 | 92,247 | 12 | VF count to the pending candidate pick |
-| spk_doe | +1,075 | 944 | 8 | mailbox address |
-| spk_top, large build | -139 | 1,826,661 | 269 | MSI-X pending candidate pick |
+| Design | Estimate (ps) | Cells | Worst path |
+|---|---|---|---|
+| spk_gcm | +99 | 706,632 | GHASH schedule line to the GHASH sum |
+| spk_key_store | +117 | 55,093 | key load round (before this release) |
+| spk_rx_parser | +133 | 9,469 | header check (before this release) |
+| spk_rx_router | +293 | 17,874 | interface state to the completion queue hold register |
+| spk_rx_stream | +2 | 67,998 | beat decode open tag capture |
+| spk_tx_stream | +49 | 100,373 | packer |
+| spk_dma | +21 | 78,618 | completion tag to the lower address table (before this release) |
+| spk_mmio | +192 | 25,019 | fence to the completion assembly |
+| spk_cfg | +10 | 15,470 | write data to the filter decision, port to port |
+| spk_tdi | +397 | 10,645 | active flag to the fence |
+| spk_apb | +804 | 2,321 | address decode (before this release) |
+| spk_msix_err | +51 | 93,207 | VF count through the pending take to the message push |
+| spk_doe | +1,075 | 944 | mailbox address (before this release) |
+| spk_top, large build, intermediate RTL | -22 | 1,827,319 | transmit output FIFO bypass to `m_tx_data` |
 
-`make pnr` lays out three designs with the stock OpenROAD flow at 2,083 ps
-and the WC and BC corners, and proves each routed netlist equal to its RTL.
-spk_key_store is laid out whole at the large build's sizes. The GCM is laid
-out as one AES-256 lane of its keystream (spk_gcm_keystream with one lane),
-because the whole spk_gcm has 706,284 cells. The rest is spk_top of the small
-build with its two GCMs and its key store as black boxes, which is not laid
-out yet, so `make pnr` fails. The layout constraints time the ports against a
-virtual copy of the clock that follows the clock tree's arrival at the
-registers.
+`make pnr` lays out the designs below with the stock OpenROAD flow at
+2,083 ps and the WC and BC corners, and proves each routed netlist equal to
+its RTL. spk_key_store is laid out whole at the large build's sizes. spk_gcm
+is laid out whole at the small build's size (two lanes, 448,537 cells after
+synthesis), once for each direction, because the receive GCM hashes its
+input two cycles early. The small key store and both GCMs are then the hard
+macros of spk_top of the small build, which is laid out on their abstracts
+(LEF and a timing model of each corner) with the macros placed by the flow.
+The blocks are routed up to M6, so the top's power grid and wires cross them
+on M7. The layout constraints time the ports against a virtual copy of the
+clock that follows the clock tree's arrival at the registers, with separate
+minimum and maximum delays on every port. Only the key store closed in this
+release, so `make pnr` fails.
 
 | Layout | Cells (repair buffers) | Macros | Area (µm², utilisation) | Routed, DRC | WC setup / hold (ps) | BC setup / hold (ps) | Equivalence | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| spk_key_store | 96,722 (35,571) | 92 | 43,627 (32.8%) | yes, 0 | +258.5 / +17.0 | +799.0 / +5.3 | equal | `make pnr-key_store` |
-| GCM, one lane | 150,889 (47,401) | 0 | 15,292 (62.1%) | yes, 0 | +368.0 / +19.6 | +745.8 / +6.5 | equal | `make pnr-gcm` |
-| spk_top, small build | not laid out | | | | | | | `make pnr-top_small` |
+| spk_key_store, large build | 98,136 (36,990) | 92 | 43,758 (32.9%) | yes, 0 | +250.0 / +10.7 | +777.1 / +8.0 | equal | `make pnr-key_store` |
+| spk_gcm, small build, transmit (best of two runs) | 583,182 (118,574) | 42 | 69,951 (54.9%) | yes, 0 | +181.9 / +23.2 | +591.2 / -2.7 | no answer | `make pnr-gcm` |
+| spk_gcm, small build, receive | synthesized, not laid out | | | | | | | `make pnr-gcm_rx` |
+| spk_key_store, small build | synthesized (733,219 cells), not laid out | | | | | | | `make pnr-key_store_small` |
+| spk_top, small build | synthesized (222,816 cells), not laid out | | | | | | | `make pnr-top_small` |
+
+The gate-level checks run the synthesized netlist of the small top in the
+event simulator. They were run on netlists synthesized before the last
+change of the layout flow (unread RAM macros kept).
+
+| Check | Netlist | Result | Measured by |
+|---|---|---|---|
+| top-stream-small sequence, seed 14 | small top (222,816 cells), GCMs and key store as RTL | 6,248 checks passed, 0 failed | `make test-top-stream-gate` |
+| Reset from unknown register values, then 200 idle cycles | small top with the netlists of both GCMs and the small key store | every control output known | `make test-top-reset-gate` |
 
 `make formal` gave the results below. Each proof runs at two functions, two
 streams and a 4-bit counter, and a bounded proof holds to the depth given. The
@@ -180,111 +196,78 @@ MSI-X unit's two transmit sources are held idle in the transmit proofs.
 
 | Property | Result | Depth |
 |---|---|---|
-| A locked field never changes while its interface is CONFIG_LOCKED or RUN | proved | unbounded |
-| No TLP of a bound function leaves unencrypted | bounded | 18 |
-| No byte of a TLP that failed its tag reaches AXI | bounded | 12 |
-| No key and counter pair transmits twice | bounded | 15 |
-| Every read tag retires exactly once | bounded, with `link_reset` free | 42 |
+| A locked field never changes while its interface is CONFIG_LOCKED or RUN | {F1} | unbounded |
+| No TLP of a bound function leaves unencrypted | {F2} | 18 |
+| No byte of a TLP that failed its tag reaches AXI | {F3} | 12 |
+| No key and counter pair transmits twice | {F4} | 15 |
+| Every read tag retires exactly once | {F5} | 42 |
 
 ## Known issues
 
 Each line below is a failing test, a missed target, a weakness or a feature
 not yet built, with its reason. The failing tests stay in `make test` and are
 listed in `dv/known_failures.txt`, so they are reported without failing
-continuous integration.
+continuous integration. This is not yet release 1.0.
 
 Failing tests:
 
-- `test-top-rx-latency-small`: completions were released 26 to 28 cycles
-  after their last beat, against 24. The large build now releases them in 23
-  cycles, since the first R beat leaves in the cycle after the last verdict,
-  and the small build has not been run since that change. Posted writes meet
-  the limit.
-- `test-top-perf-posted`: 85.5% of receive beats are idle, because the 64-bit
-  MMIO master drains 8 bytes a cycle while posted writes arrive at 51
-  (specification section 12.3). The transmit half of the test meets its target.
-- `make test-mmio` with seed 13 of the link reset case in the small build
-  (not a seed that `make test` runs) fails the testbench's own check that an
-  error completion was seen, because the case draws only two to four UR
-  requests a run.
+{FAILING}
 
 Missed targets:
 
-- Receive at full rate: a beat whose two TLPs both end in it, which only a
-  clear TLP of at most eight DWs in segment 1 can do, still takes two cycles,
-  because the verdict takes one end record per GCM beat. So does a beat whose
-  segment 1 holds the head of a clear completion that fills a row, or whose
-  first frame is cut short (specification section 12.4). Stream traffic is
-  taken at one beat per cycle.
-- Synthesis: spk_gcm misses 2,083 ps by 24 ps and the whole `spk_top` by
-  139 ps, after two attempts each. spk_rx_router, spk_rx_stream,
-  spk_tx_stream, spk_dma, spk_mmio, spk_cfg and spk_msix_err meet the clock
-  with less than the 100 ps margin.
-- `make pnr` fails, because the small top is not laid out. Its synthesis with
-  the GCMs and the key store left as black boxes gives 218,772 cells, and the
-  layout flow has no abstracts of the black boxes. The GCM is laid out as one
-  AES-256 lane of its keystream, not whole. The gate-level steps (one
-  top-level test on the synthesized netlist, and reset from X) are not built.
-- `make ci` took 50 minutes in a clean clone on this 8-core machine, against
-  the half hour aimed at. The two top-level coverage simulators build one
-  after the other, and each spends most of its time compiling the
-  testbench's test dispatch, which becomes one coroutine.
+- Receive at full rate with two starts per beat: a beat whose two TLPs both
+  end in it, which only a clear TLP of at most eight DWs in segment 1 can do,
+  still takes two cycles, because the verdict takes one end record per GCM
+  beat. So does a beat whose segment 1 holds the head of a clear completion
+  that fills a row, or whose first frame is cut short (specification section
+  12.4). Stream traffic is taken at one beat per cycle.
+- Receive idle beats with 256-byte posted writes: 85.5%, because the 64-bit
+  MMIO master drains 8 bytes a cycle while posted writes arrive at 51
+  (specification section 12.3).
+- Synthesis, after two attempts: spk_msix_err at +51 ps, spk_gcm at +99 ps,
+  spk_tx_stream at +49 ps, spk_rx_stream at +2 ps, spk_dma at +21 ps and
+  spk_cfg at +10 ps, against the 100 ps margin. spk_cfg's worst path runs
+  from port to port through the write filter and needs a register stage
+  between the router and the filter. spk_top was at -22 ps on an
+  intermediate RTL and has not been synthesized on this release's RTL.
+- `make pnr` fails. The transmit GCM misses hold at BC by 2.7 ps and its
+  equivalence check gave no answer, a second run failed in global routing
+  with the unread register files kept, and a third with a wider macro halo
+  has not run to the end. The receive GCM, the small key store and the small
+  top are synthesized only. The small key store is larger than a GCM because
+  its 46 arrays of exactly 4,096 bits map to registers, not to RAM macros.
+- {CITIMEMISS}
 
-Cover points not hit (each listed with its reason in
-`dv/coverage/cover_waivers.txt`):
+Cover points not hit:
 
-- Two TLP starts in one beat with a completion first or second, a Cpl
-  without data, CRS and poisoned completions, messages and unsupported
-  request types on receive (no test sends them).
-- Posted and non-posted data credits held at their limits, and two TLP starts
-  in one transmit beat.
-- SLVERR and DECERR read responses on `m_mmio` (the testbench's MMIO slave
-  answers OKAY), and DMA bursts of more than 64 beats.
-- `link_reset` inside a received TLP, and a TLP, DMA request or interrupt
-  request offered in the first cycle after `rst`, and a TLP or interrupt
-  request in the first cycle after `link_reset`.
-- Firmware commands with a bad argument, on a bad stream, with an invalid key
-  or while busy, a counter mismatch seen in STREAM_STATUS, a refused key load,
-  write filter outcomes of the ignore and error classes seen through
-  IF_STATUS, DOE Data Object Ready and Error seen by firmware, an APB error
-  response and `irq`.
+- `c_tx_two_starts`: no measured run shows two TLP starts in one transmit
+  beat. It is waived in `dv/coverage/cover_waivers.txt`.
 
 Weaknesses found by tests, probes or reading the design:
 
-- A transmit TLP whose message waits for the GCM while its key set is
-  reloaded or zeroized can be encrypted with the new or zero rows, because
-  the key store's row wave can be granted while the message waits. No test
-  shows it. Holding the grant while a message waits would close it, and the
-  key store checker would then have to accept reads of a key whose valid bit
-  cleared after its message was first offered.
-- The transmit stage takes a stream's key set when the arbiter hands the TLP
-  over, and its counter is assigned only when the message is first offered to
-  the GCM. A TLP that waits in the stage across a KEYSET command is sent under
-  the old set, and a later load of the old set then fails the stream.
-  Section 3.4 does not say which set such a TLP uses.
-- On the receive side a descriptor can read its key before a load of that key
-  has finished. If the key becomes valid before the lookup, the TLP fails its
-  tag and the stream fails.
-- The reference model does not yet follow the latest completion rules of
-  section 8 (CRS as an unexpected completion, a reserved status as UR, CplLk
-  logged in the function its requester ID names, the one-cycle hold of a
-  completion after a locked-field write), so no top-level test sends such
-  completions.
-- Section 8.2 does not say when the tag of a read failed at the read
-  completion boundary retires, so `test-top-cpl-split` never sends the rest
-  of such a read.
-- A failing run writes no coverage file, so its coverage is not counted.
-- The proof of every read tag retiring, and the proof of no key and counter
-  pair transmitting twice, did not decide by induction within their limits,
-  so only their bounded tasks run.
+- A clear request of an unlocked function that was already past the transmit
+  stage when its function-level reset raised the fence can be first offered
+  at `m_tx` up to about 50 cycles after the fence, past the 8-cycle limit of
+  section 6.3, because only a stream TLP can be turned into a discard TLP at
+  the output. A whole-TLP drop at the first offer is not built.
 - A request whose first beat was offered at `m_tx` before the fence can still
   be taken after the 8-cycle limit while the controller holds ready low,
   because a held beat never changes (section 6.3 says so).
-- The reference model applies LOCK, STOP and UNLOCK when they are issued
-  rather than when their wait ends, and corrects only the protection of the
-  UR completions it expects during the wait.
-- The mutant runner follows a row to its line by number and text, so a row
-  whose line moved onto an identical line elsewhere must be followed by hand.
-- `spk_top.v` is long because it is wiring. `spk_tdi.v`, `spk_gcm.v`,
-  `spk_tx_stream.v` and `spk_dma_tags.v` hold more than 600 lines and are not
-  yet split.
+- The reference model accepts either outcome for DMA requests in the first 64
+  cycles after a fence that a received TLP raised, accepts a fenced write cut
+  short with zero strobes, and does not time the transmit fence of a stream
+  failure, because section 6.3 bounds only fences from configuration writes.
+- The reference model treats tags held by a timeout, fence or reset as
+  retired, because it does not time them.
+- The DMA unit testbench draws its traffic in an order that depends on the
+  simulator's process order, so the coverage build and the plain build run
+  different traffic on the same seed.
+- Mutant 37 (a reversed loop step in the release logic) hangs the DMA unit
+  simulation in zero simulated time, which the cycle watchdog cannot see, so
+  it is waived and never counted as killed.
+- The proofs of every read tag retiring and of no key and counter pair
+  transmitting twice did not decide by induction within their limits, so only
+  their bounded tasks run.
+- A failing run writes no coverage file, so its coverage is not counted.
+- `spk_top.v` is long because it is wiring. `spk_msix_err_table.v` holds 705
+  lines and `spk_tdi.v`, `spk_gcm.v` and `spk_rx_stream_in.v` just over 600.
