@@ -150,39 +150,75 @@ pnr_flow_run = \
 # ----------------------------------------------------------------------------
 # Equivalence of the routed netlist
 # ----------------------------------------------------------------------------
+# The routed netlist is proved equal to the RTL in two steps through the
+# netlist of synthesis: the RTL against that netlist with the stages of
+# synthesis as hints, then that netlist against the routed one. Each step
+# only lets the second design stand for the first (mode replace), so the two
+# together prove the routed netlist against the RTL. The first step is the
+# long one and starts as soon as synthesis ends, beside the layout.
 # The checker refuses inputs in its own folder and paths through links, so
 # it runs in the layout folder on copies one folder below.
-PNR_EQ_LIBS = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
+PNR_EQ_LIBS    = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
+PNR_EQ_THREADS ?= $(PNR_CORES)
+PNR_EQ_MEMORY  ?= 8
 
-# $(1) layout, $(2) layout folder
-pnr_eq_job = \
+# $(1) golden and its top, $(2) candidate and its top, $(3) report folder
+pnr_eq_common = \
   "input_paths:" \
-  "  - ['synth/ref.v', 'synth/ref.v.boxes']" \
-  "  - ['routed/netlist.v', 'synth/ref.v.boxes']" \
-  "verilog_design1_top: '$(PNR_TOP_$(1))'" \
-  "verilog_design2_top: '$$(cat $(2)/synth/design_name)'" \
+  "  - ['$(word 1,$(1))', 'synth/ref.v.boxes']" \
+  "  - ['$(word 1,$(2))', 'synth/ref.v.boxes']" \
+  "verilog_design1_top: '$(word 2,$(1))'" \
+  "verilog_design2_top: '$(word 2,$(2))'" \
   "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(PNR_EQ_LIBS),'$(abspath $(lib))')))]" \
   "mode: replace" \
-  "golden_x: free" \
-  "coarse_cells: true" \
   "clock: ['clk']" \
-  "hints: ['synth/stages']" \
   "budget_wall_s: $(EQ_TIMEOUT)" \
-  "threads: $(PNR_CORES)" \
-  "report_json: 'eq/report.json'" \
-  "log_file: 'eq/eqcheck.log'"
+  "budget_rss_gb: $(PNR_EQ_MEMORY)" \
+  "threads: $(PNR_EQ_THREADS)" \
+  "report_json: '$(3)/report.json'" \
+  "log_file: '$(3)/eqcheck.log'"
 
 # $(1) layout, $(2) layout folder
-pnr_eq_run = \
-  rm -rf $(2)/eq $(2)/routed && mkdir -p $(2)/eq $(2)/routed && \
-  if cp $(call PNR_RESULTS,$(2),$(1))/6_final.v $(2)/routed/netlist.v; then \
-    printf '%s\n' $(call pnr_eq_job,$(1),$(2)) > $(2)/eq/job.yaml && \
-    ( cd $(2) && timeout $$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config eq/job.yaml > eq/run.log 2>&1; \
-      echo $$? > eq/status ); \
+pnr_eq_synth_job = \
+  $(call pnr_eq_common,synth/ref.v $(PNR_TOP_$(1)),synth/named.v $$design,eq/synth) \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "hints: ['synth/stages']"
+
+# $(1) layout, $(2) layout folder
+pnr_eq_route_job = \
+  $(call pnr_eq_common,synth/named.v $$design,routed/netlist.v $$design,eq/route)
+
+# $(1) job, $(2) layout folder, $(3) step
+pnr_eq_step = \
+  design=$$(cat $(2)/synth/design_name) && \
+  printf '%s\n' $(1) > $(2)/eq/$(3)/job.yaml && \
+  ( cd $(2) && start=$$(date +%s) && \
+    timeout $$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config eq/$(3)/job.yaml > eq/$(3)/run.log 2>&1; \
+    echo $$? > eq/$(3)/status; echo $$(( $$(date +%s) - start )) > eq/$(3)/run_time )
+
+# $(1) layout, $(2) layout folder
+pnr_eq_synth_run = \
+  rm -rf $(2)/eq/synth && mkdir -p $(2)/eq/synth && \
+  if test -s $(2)/synth/design_name; then \
+    $(call pnr_eq_step,$(call pnr_eq_synth_job,$(1),$(2)),$(2),synth); \
   else \
-    echo "no routed netlist" > $(2)/eq/status; \
+    echo "no netlist" > $(2)/eq/synth/status; \
   fi; \
-  echo "pnr equivalence $(1): $$(cat $(2)/eq/status)"
+  echo "pnr equivalence $(1), RTL to synthesis: $$(cat $(2)/eq/synth/status)"
+
+# The whole check passes only where both steps exit 0
+# $(1) layout, $(2) layout folder
+pnr_eq_run = \
+  rm -rf $(2)/eq/route $(2)/routed $(2)/eq/status && mkdir -p $(2)/eq/route $(2)/routed && \
+  if cp $(call PNR_RESULTS,$(2),$(1))/6_final.v $(2)/routed/netlist.v; then \
+    $(call pnr_eq_step,$(call pnr_eq_route_job,$(1),$(2)),$(2),route); \
+  else \
+    echo "no routed netlist" > $(2)/eq/route/status; \
+  fi; \
+  synth=$$(cat $(2)/eq/synth/status) && route=$$(cat $(2)/eq/route/status) && \
+  if test "$$synth" != 0; then echo "$$synth" > $(2)/eq/status; else echo "$$route" > $(2)/eq/status; fi; \
+  echo "pnr equivalence $(1), synthesis to layout: $$route, whole: $$(cat $(2)/eq/status)"
 
 comma := ,
 space := $(subst ,, )
@@ -252,7 +288,10 @@ $(addprefix $(PNR_BUILD)/,$(addsuffix /flow/status,$(PNR_LAYOUTS))): $(PNR_BUILD
 # The small top is laid out on the abstracts of its macros
 $(PNR_BUILD)/top_small/flow/status: $(addprefix $(PNR_BUILD)/,$(addsuffix /flow/status,$(PNR_MACRO_LAYOUTS)))
 
-$(addprefix $(PNR_BUILD)/,$(addsuffix /eq/status,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/eq/status: $(PNR_BUILD)/%/flow/status
+$(addprefix $(PNR_BUILD)/,$(addsuffix /eq/synth/status,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/eq/synth/status: $(PNR_BUILD)/%/synth/named.v
+	@$(call pnr_eq_synth_run,$*,$(PNR_BUILD)/$*)
+
+$(addprefix $(PNR_BUILD)/,$(addsuffix /eq/status,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/eq/status: $(PNR_BUILD)/%/flow/status $(PNR_BUILD)/%/eq/synth/status
 	@$(call pnr_eq_run,$*,$(PNR_BUILD)/$*)
 
 pnr-clean:
