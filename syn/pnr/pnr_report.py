@@ -112,6 +112,12 @@ def summarize(folder):
     if drc != 0:
         misses.append(f"{drc} DRC violations")
 
+    # RTL to synthesis, then synthesis to layout
+    for step in ("synth", "route"):
+        status = read_status(folder / "eq" / step / "status")
+        time_path = folder / "eq" / step / "run_time"
+        run_time = f", {read_status(time_path)} s" if time_path.is_file() else ""
+        lines.append(f"  equivalence {step:<6}exit {status}{run_time}")
     equivalence = read_status(folder / "eq" / "status")
     lines.append(f"  equivalence       exit {equivalence}")
     if equivalence != "0":
