@@ -33,6 +33,12 @@ export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 10 10
 endif
 
+# The GCM's AES rounds and multiplier parts stay modules through layout, so
+# the routed netlist can be proved equal to its RTL one module at a time.
+ifneq ($(filter gcm gcm_rx,$(DESIGN_NICKNAME)),)
+export OPENROAD_HIERARCHICAL = 1
+endif
+
 # The hard macros of the small top stay below M7, which the top's grid and
 # its wires cross them on.
 ifneq ($(filter gcm gcm_rx key_store_small,$(DESIGN_NICKNAME)),)
