@@ -30,6 +30,13 @@ PNR_PARAMS_gcm_rx := HASH_INPUT=1
 
 PNR_BLACKBOXES_top_small := spk_gcm spk_key_store
 
+# The whole GCM does not fit one equivalence job in the machine's memory, so
+# its AES rounds and GF(2^128) multiplier parts are kept as modules through
+# synthesis and layout. Each is proved once against its RTL, and the rest of
+# the GCM with them as boxes.
+PNR_UNITS_gcm    := spk_aes_round spk_gf128_mul_part spk_gf128_reduce
+PNR_UNITS_gcm_rx := $(PNR_UNITS_gcm)
+
 PNR_INSTANCE_gcm             := u_gcm_tx
 PNR_INSTANCE_gcm_rx          := u_gcm_rx
 PNR_INSTANCE_key_store_small := u_key_store
@@ -79,6 +86,7 @@ pnr_design_name = $(if $(PNR_INSTANCE_$(1)),$$(sed -n 's/^$(PNR_INSTANCE_$(1)) /
 pnr_name_run = \
   design=$(call pnr_design_name,$(1)) && test -n "$$design" && \
   sed 's/^module $(PNR_TOP_$(1))(/module '$$design'(/' $(2)/netlist.v > $(2)/named.v && \
+  $(if $(PNR_UNITS_$(1)),$(call pnr_split,$(2)/named.v,$(2),$(PNR_UNITS_$(1))) &&) \
   echo $$design > $(2)/design_name
 
 # ----------------------------------------------------------------------------
@@ -94,10 +102,11 @@ pnr_syn_script = \
   "read_liberty -dont_use {$(SYN_DONT_USE)} {$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)}" \
   "read_lef $(SYN_LEFS)" \
   "read_rtl -top $(PNR_TOP_$(1)) -include $(RTL_DIR) $(addprefix -define ,$(PNR_DEFINES_$(1))) $(addprefix -parameter ,$(PNR_PARAMS_$(1))) $(if $(PNR_BLACKBOXES_$(1)),-boxes_by_parameters) $(addprefix -blackbox ,$(PNR_BLACKBOXES_$(1))) $(PNR_SOURCES_$(1))" \
+  $(if $(PNR_UNITS_$(1)),"set_keep_hierarchy -ports $(PNR_UNITS_$(1))") \
   "set_memory_limit $(SYN_MEMORY_BITS)" \
   "set_design_rules -same_polarity -keep_macros" \
   "read_sdc $(PNR_DIR)/spk_pnr.sdc" \
-  "write_reference -findings $(2)/ref.found $(2)/ref.v" \
+  $(if $(PNR_UNITS_$(1)),,"write_reference -findings $(2)/ref.found $(2)/ref.v") \
   "synthesize -stages $(2)/stages" \
   "report_results > $(2)/results.rpt" \
   "report_checks -path_count 5 > $(2)/paths.rpt" \
@@ -105,10 +114,25 @@ pnr_syn_script = \
   "report_cell_usage > $(2)/cells.rpt" \
   "write_netlist $(2)/netlist.v"
 
+# The reference of a layout with units has them as boxes, and each unit has
+# a reference of its own.
+# $(1) layout, $(2) top, $(3) boxes, $(4) reference, $(5) parameters
+pnr_ref_script = \
+  "read_liberty -dont_use {$(SYN_DONT_USE)} {$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)}" \
+  "read_rtl -top $(2) -include $(RTL_DIR) $(addprefix -define ,$(PNR_DEFINES_$(1))) $(addprefix -parameter ,$(5)) $(addprefix -blackbox ,$(3)) $(PNR_SOURCES_$(1))" \
+  "write_reference -findings $(basename $(4)).found $(4)"
+
+# $(1) layout, $(2) output folder
+pnr_ref_run = \
+  $(GATESYN) -e $(call pnr_ref_script,$(1),$(PNR_TOP_$(1)),$(PNR_UNITS_$(1)),$(2)/ref.v,$(PNR_PARAMS_$(1))) > $(2)/ref.log 2>&1 \
+  $(foreach unit,$(PNR_UNITS_$(1)),&& mkdir -p $(2)/units/$(unit) && \
+    $(GATESYN) -e $(call pnr_ref_script,$(1),$(unit),,$(2)/units/$(unit)/ref.v) >> $(2)/ref.log 2>&1)
+
 # $(1) layout, $(2) output folder
 pnr_syn_run = \
   rm -rf $(2) && mkdir -p $(2) && \
-  { timeout $(SYN_TOP_TIMEOUT) $(GATESYN) -e $(call pnr_syn_script,$(1),$(2)) > $(2)/synth.log 2>&1; \
+  { timeout $(SYN_TOP_TIMEOUT) $(GATESYN) -e $(call pnr_syn_script,$(1),$(2)) > $(2)/synth.log 2>&1 \
+    $(if $(PNR_UNITS_$(1)),&& $(call pnr_ref_run,$(1),$(2))); \
     echo $$? > $(2)/status; } && \
   echo "pnr synth $(1): exit $$(cat $(2)/status)"
 
@@ -162,63 +186,98 @@ PNR_EQ_LIBS    = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
 PNR_EQ_THREADS ?= $(PNR_CORES)
 PNR_EQ_MEMORY  ?= 8
 
-# $(1) golden and its top, $(2) candidate and its top, $(3) report folder
+# A layout with units is proved in parts: the top with the units as boxes,
+# then each unit once.
+# $(1) layout
+pnr_eq_parts = $(if $(PNR_UNITS_$(1)),top $(PNR_UNITS_$(1)),whole)
+
+# $(1) folder, $(2) whole netlist, $(3) part
+pnr_part_file  = $(if $(filter whole,$(3)),$(1)/$(2),$(if $(filter top,$(3)),$(1)/top.v,$(1)/units/$(3)/netlist.v))
+pnr_part_boxes = $(if $(filter whole top,$(1)),synth/ref.v.boxes,synth/units/$(1)/ref.v.boxes)
+pnr_part_ref   = $(if $(filter whole top,$(1)),synth/ref.v,synth/units/$(1)/ref.v)
+pnr_part_top   = $(if $(filter whole top,$(1)),$$design,$(1))
+
+# The top of a netlist without its units, and each unit alone
+# $(1) netlist, $(2) folder, $(3) units
+pnr_split = \
+  mkdir -p $(addprefix $(2)/units/,$(3)) && \
+  awk -v units='$(3)' -v folder='$(2)' ' \
+    BEGIN { count = split(units, list, " "); for (i = 1; i <= count; i++) unit[list[i]] = 1; out = folder "/top.v" } \
+    $$1 == "module" { name = $$2; sub(/\(.*/, "", name); if (name in unit) out = folder "/units/" name "/netlist.v" } \
+    { print > out } \
+    $$1 == "endmodule" { out = folder "/top.v" }' $(1)
+
+# The units are logic alone and have no clock.
+# $(1) golden and its top, $(2) candidate and its top, $(3) boxes, $(4) report folder, $(5) part
 pnr_eq_common = \
   "input_paths:" \
-  "  - ['$(word 1,$(1))', 'synth/ref.v.boxes']" \
-  "  - ['$(word 1,$(2))', 'synth/ref.v.boxes']" \
+  "  - ['$(word 1,$(1))', '$(3)']" \
+  "  - ['$(word 1,$(2))', '$(3)']" \
   "verilog_design1_top: '$(word 2,$(1))'" \
   "verilog_design2_top: '$(word 2,$(2))'" \
   "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(PNR_EQ_LIBS),'$(abspath $(lib))')))]" \
   "mode: replace" \
-  "clock: ['clk']" \
+  $(if $(filter whole top,$(5)),"clock: ['clk']") \
   "budget_wall_s: $(EQ_TIMEOUT)" \
   "budget_rss_gb: $(PNR_EQ_MEMORY)" \
   "threads: $(PNR_EQ_THREADS)" \
-  "report_json: '$(3)/report.json'" \
-  "log_file: '$(3)/eqcheck.log'"
+  "report_json: '$(4)/report.json'" \
+  "log_file: '$(4)/eqcheck.log'"
 
-# $(1) layout, $(2) layout folder
+# $(1) layout, $(2) part
 pnr_eq_synth_job = \
-  $(call pnr_eq_common,synth/ref.v $(PNR_TOP_$(1)),synth/named.v $$design,eq/synth) \
+  $(call pnr_eq_common,$(call pnr_part_ref,$(2)) $(if $(filter whole top,$(2)),$(PNR_TOP_$(1)),$(2)),$(call pnr_part_file,synth,named.v,$(2)) $(call pnr_part_top,$(2)),$(call pnr_part_boxes,$(2)),eq/synth/$(2),$(2)) \
   "golden_x: free" \
   "coarse_cells: true" \
-  "hints: ['synth/stages']"
+  $(if $(filter whole top,$(2)),"hints: ['synth/stages']")
 
-# $(1) layout, $(2) layout folder
+# $(1) layout, $(2) part
 pnr_eq_route_job = \
-  $(call pnr_eq_common,synth/named.v $$design,routed/netlist.v $$design,eq/route)
+  $(call pnr_eq_common,$(call pnr_part_file,synth,named.v,$(2)) $(call pnr_part_top,$(2)),$(call pnr_part_file,routed,netlist.v,$(2)) $(call pnr_part_top,$(2)),$(call pnr_part_boxes,$(2)),eq/route/$(2),$(2))
 
-# $(1) job, $(2) layout folder, $(3) step
+# $(1) job, $(2) layout folder, $(3) report folder
 pnr_eq_step = \
+  mkdir -p $(2)/eq/$(3) && \
   design=$$(cat $(2)/synth/design_name) && \
   printf '%s\n' $(1) > $(2)/eq/$(3)/job.yaml && \
   ( cd $(2) && start=$$(date +%s) && \
     timeout $$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config eq/$(3)/job.yaml > eq/$(3)/run.log 2>&1; \
     echo $$? > eq/$(3)/status; echo $$(( $$(date +%s) - start )) > eq/$(3)/run_time )
 
+# The first part that fails gives the step its status
+# $(1) layout, $(2) layout folder, $(3) step
+pnr_eq_gather = \
+  status=0; total=0; \
+  for part in $(call pnr_eq_parts,$(1)); do \
+    part_status=$$(cat $(2)/eq/$(3)/$$part/status 2> /dev/null || echo missing); \
+    total=$$(( total + $$(cat $(2)/eq/$(3)/$$part/run_time 2> /dev/null || echo 0) )); \
+    echo "pnr equivalence $(1), $(3) $$part: $$part_status"; \
+    if test "$$status" = 0 && test "$$part_status" != 0; then status=$$part_status; fi; \
+  done; \
+  echo $$status > $(2)/eq/$(3)/status; echo $$total > $(2)/eq/$(3)/run_time
+
 # $(1) layout, $(2) layout folder
 pnr_eq_synth_run = \
   rm -rf $(2)/eq/synth && mkdir -p $(2)/eq/synth && \
   if test -s $(2)/synth/design_name; then \
-    $(call pnr_eq_step,$(call pnr_eq_synth_job,$(1),$(2)),$(2),synth); \
-  else \
-    echo "no netlist" > $(2)/eq/synth/status; \
+    $(foreach part,$(call pnr_eq_parts,$(1)),$(call pnr_eq_step,$(call pnr_eq_synth_job,$(1),$(part)),$(2),synth/$(part));) \
+    true; \
   fi; \
-  echo "pnr equivalence $(1), RTL to synthesis: $$(cat $(2)/eq/synth/status)"
+  $(call pnr_eq_gather,$(1),$(2),synth)
 
 # The whole check passes only where both steps exit 0
 # $(1) layout, $(2) layout folder
 pnr_eq_run = \
   rm -rf $(2)/eq/route $(2)/routed $(2)/eq/status && mkdir -p $(2)/eq/route $(2)/routed && \
   if cp $(call PNR_RESULTS,$(2),$(1))/6_final.v $(2)/routed/netlist.v; then \
-    $(call pnr_eq_step,$(call pnr_eq_route_job,$(1),$(2)),$(2),route); \
-  else \
-    echo "no routed netlist" > $(2)/eq/route/status; \
+    $(if $(PNR_UNITS_$(1)),$(call pnr_split,$(2)/routed/netlist.v,$(2)/routed,$(PNR_UNITS_$(1))) &&) \
+    $(foreach part,$(call pnr_eq_parts,$(1)),$(call pnr_eq_step,$(call pnr_eq_route_job,$(1),$(part)),$(2),route/$(part));) \
+    true; \
   fi; \
+  $(call pnr_eq_gather,$(1),$(2),route); \
   synth=$$(cat $(2)/eq/synth/status) && route=$$(cat $(2)/eq/route/status) && \
   if test "$$synth" != 0; then echo "$$synth" > $(2)/eq/status; else echo "$$route" > $(2)/eq/status; fi; \
-  echo "pnr equivalence $(1), synthesis to layout: $$route, whole: $$(cat $(2)/eq/status)"
+  echo "pnr equivalence $(1), whole: $$(cat $(2)/eq/status)"
 
 comma := ,
 space := $(subst ,, )
