@@ -171,7 +171,9 @@ registers.
 | Layout | Cells (repair buffers) | Macros | Area (µm², utilisation) | Routed, DRC | WC setup / hold (ps) | BC setup / hold (ps) | Equivalence | Measured by |
 |---|---|---|---|---|---|---|---|---|
 | spk_key_store | 96,722 (35,571) | 92 | 43,627 (32.8%) | yes, 0 | +258.5 / +17.0 | +799.0 / +5.3 | equal | `make pnr-key_store` |
-| GCM, one lane | 150,889 (47,401) | 0 | 15,292 (62.1%) | yes, 0 | +368.0 / +19.6 | +745.8 / +6.5 | equal | `make pnr-gcm` |
+| spk_gcm, small build, transmit | 677,746 (137,970) | 46 | 81,074 (55.5%) | yes, 0 | +191.6 / +23.7 | +616.2 / +17.0 | equal, unit by unit | `make pnr-gcm` |
+| spk_gcm, small build, receive | 687,165 (147,015) | 46 | 81,426 (55.7%) | yes, 0 | +164.7 / +21.0 | +610.4 / +9.4 | equal, unit by unit | `make pnr-gcm_rx` |
+| spk_key_store, small build | not laid out | | | | | | | `make pnr-key_store_small` |
 | spk_top, small build | not laid out | | | | | | | `make pnr-top_small` |
 
 `make formal` gave the results below. Each proof runs at two functions, two
