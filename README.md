@@ -162,24 +162,28 @@ picoseconds.
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
 its RTL. spk_key_store is laid out whole at the large build's sizes. spk_gcm
-is laid out whole at the small build's size (two lanes, 448,537 cells after
+is laid out whole at the small build's size (two lanes, 523,816 cells after
 synthesis), once for each direction, because the receive GCM hashes its
-input two cycles early. The small key store and both GCMs are then the hard
-macros of spk_top of the small build, which is laid out on their abstracts
-(LEF and a timing model of each corner) with the macros placed by the flow.
-The blocks are routed up to M6, so the top's power grid and wires cross them
-on M7. The layout constraints time the ports against a virtual copy of the
-clock that follows the clock tree's arrival at the registers, with separate
-minimum and maximum delays on every port. Only the key store closed in this
+input two cycles early. Its AES rounds and multiplier parts are kept as
+modules through synthesis and layout, so the equivalence checker proves each
+of them once and the rest of the GCM with them as boxes, in two steps (RTL
+to synthesized netlist, then synthesized to routed netlist). The small key
+store and both GCMs are meant to be the hard macros of spk_top of the small
+build, laid out on their abstracts (LEF and a timing model of each corner)
+with the macros placed by the flow. The blocks are routed up to M6, so the
+top's power grid and wires cross them on M7. The layout constraints time the
+ports against a virtual copy of the clock that follows the clock tree's
+arrival at the registers, with separate minimum and maximum delays on every
+port. The small key store and the small top were not laid out in this
 release, so `make pnr` fails.
 
 | Layout | Cells (repair buffers) | Macros | Area (µm², utilisation) | Routed, DRC | WC setup / hold (ps) | BC setup / hold (ps) | Equivalence | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| spk_key_store, large build | 98,136 (36,990) | 92 | 43,758 (32.9%) | yes, 0 | +250.0 / +10.7 | +777.1 / +8.0 | equal | `make pnr-key_store` |
-| spk_gcm, small build, transmit (best of two runs) | 583,182 (118,574) | 42 | 69,951 (54.9%) | yes, 0 | +181.9 / +23.2 | +591.2 / -2.7 | no answer | `make pnr-gcm` |
-| spk_gcm, small build, receive | synthesized, not laid out | | | | | | | `make pnr-gcm_rx` |
-| spk_key_store, small build | synthesized (733,219 cells), not laid out | | | | | | | `make pnr-key_store_small` |
-| spk_top, small build | synthesized (222,816 cells), not laid out | | | | | | | `make pnr-top_small` |
+| spk_key_store, large build, before the key load S-box split | 98,136 (36,990) | 92 | 43,758 (32.9%) | yes, 0 | +250.0 / +10.7 | +777.1 / +8.0 | equal | `make pnr-key_store` |
+| spk_gcm, small build, transmit | 677,746 (137,970) | 46 | 81,074 (55.5%) | yes, 0 | +191.6 / +23.7 | +616.2 / +17.0 | equal, unit by unit | `make pnr-gcm` |
+| spk_gcm, small build, receive | 687,165 (147,015) | 46 | 81,426 (55.7%) | yes, 0 | +164.7 / +21.0 | +610.4 / +9.4 | equal, unit by unit | `make pnr-gcm_rx` |
+| spk_key_store, small build | not laid out | | | | | | | `make pnr-key_store_small` |
+| spk_top, small build | not laid out | | | | | | | `make pnr-top_small` |
 
 The gate-level checks run the synthesized netlist of the small top in the
 event simulator. They were run on netlists synthesized before the last
