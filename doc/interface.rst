@@ -1856,11 +1856,18 @@ is completion data, which is measured as well.
 
 The receive stream engine takes one router beat per cycle. A beat carries at
 most two TLPs: the one that is open or starts in segment 0, and one that
-starts in segment 1. The plaintext of each beat leaves the GCM with its side
+starts in segment 1. Both go through the GCM in one beat with one side
 record, and the row assembly packs the payload into rows of DATA_W bits. A
 completion's rows start at the lane given by its lower address, in the read
-slot of its tag. Posted rows go to the posted buffer, whose two banks are
-chosen by row parity.
+slot of its tag. Posted rows start at lane 0 and go to the posted buffer,
+whose two banks are chosen by row parity.
+
+Each entry of the verdict queue holds the end records of one GCM beat. The
+second end record belongs to a clear TLP without a prefix that starts and
+ends in segment 1 beside the end of the first TLP. It needs no tag, no
+header for the error log and no lookup, so both records of an entry take
+their verdict in the same cycle. The posted and non-posted buffers take two
+entries per cycle, the first record's entry ahead of the second's.
 
 The completion buffer holds the read slots of section 12.1 in four
 single-port banks, chosen by the two low bits of the row number. It takes two
@@ -1888,6 +1895,27 @@ of the same completion, because the tail may already take both write ports.
 A frame cut short that ends with a held row and two more rows does not write
 its last row. This is harmless, because such a completion fails.
 
+Posted rows are written in the order of their row numbers, two per cycle, so
+the two rows of a cycle are consecutive and fall in different banks. A beat
+emits three posted rows when the tail of a posted write ends past a row
+boundary in segment 0 and a short posted write starts and ends in segment 1.
+The third row is written one cycle later from a carry register. A beat that
+follows a carry starts with a new TLP, because the short write ended in the
+beat before, and a new TLP emits at most one row in its first beat. The
+carry is therefore never needed twice in a row. A carried row is the last
+row of its TLP, and the posted buffer reads it no earlier than two cycles
+after its verdict, so it is written before it is read.
+
+Completion verdicts leave on ``cv_*`` at one per cycle, because the DMA unit
+takes one. When an entry carries two completions, the second verdict waits
+in a queue of TAG_N/2 + 4 entries, and later verdicts queue behind it in
+order. A verdict goes straight to ``cv_*`` when nothing waits, so the queue
+adds no cycle on an idle path. The second completion of an entry carries no
+data, so its status is not Successful Completion and it ends its read, whose
+tag is not used again before the verdict has left. Each entry with two
+completions adds one waiting verdict at most. A longer run of such entries
+than the queue holds needs more read tags than TAG_N.
+
 The second write port was added because, with one write per cycle, a
 completion whose last beat ended past a row boundary needed a second write
 cycle and the input stage refused the following beat. Back-to-back 256-byte
@@ -1902,14 +1930,28 @@ and the record is at the head of the queue, and ``cv_*`` report it in the
 next cycle. The DMA unit may therefore read every row of a completion from
 its verdict on.
 
-A beat still takes two cycles in the cases below. Stream traffic produces
-none of them, so it runs at one beat per cycle with two starts per beat.
+A beat still takes two cycles in the cases below. The TLPs that the block
+receives in normal operation, on streams and in the clear, produce none of
+them, so it takes one beat per cycle with two starts per beat. A completion
+for one of the block's reads carries whole rows, because a read is whole
+beats at an aligned address and completions are split at the read
+completion boundary, so its rows start at lane 0 and it has more than five
+payload DWs.
 
-- Both of its TLPs end in it. Only a clear TLP of at most eight DWs in
-  segment 1 can do this, and the verdict takes one end record per GCM beat.
+- Both of its TLPs end in it and the TLP in segment 1 has a stream prefix
+  or completion data. A frame of at most eight DWs is never a valid stream
+  TLP, and completion rows of the second TLP would need more than the two
+  write ports.
 - The TLP in segment 1 is a clear completion whose head fills a row, which
   can leave more than one row to hold.
-- The first TLP's frame is cut short inside its message.
+- The first TLP's frame is cut short inside its message. The GCM then takes
+  pad beats up to the length in the header.
+
+Two ends in one beat were first taken in two cycles, one end record per GCM
+beat. Mixed traffic of completions, posted writes and reads of 4 to 256
+bytes at full rate then had about one beat in ten refused within the
+credits, whenever a completion without data, a read request or a short
+write in the clear followed the end of another TLP in the same beat.
 
 13 MSI-X, error reporting and DOE
 =================================
