@@ -160,11 +160,12 @@ module spk_rx_stream #(
   localparam DW_N = DATA_W / 32;
   localparam LDW = $clog2(DW_N);
   localparam REC_W = 103 + FUNC_W + STREAM_W + KEY_W + ROW_W + LDW;
-  localparam SE_W = 4 + 3 * LDW + 1 + ROW_W + 1 + 1 + 3 + 128 + REC_W + 2 + 3 * LDW + 1 + ROW_W;
+  localparam SE_W = 4 + 3 * LDW + 1 + ROW_W + 1 + 1 + 3 + 128 + REC_W + 2 + 3 * LDW + 1 + ROW_W +
+      3 + REC_W;
   // Every posted TLP may leave one partial row.
   localparam P_ROWS = (PD_N * 16) / (DATA_W / 8) + PH_N;
   localparam PA_W = $clog2(P_ROWS);
-  localparam VQ_W = REC_W + 132 + 8 + PA_W;
+  localparam VQ_W = 2 * REC_W + 149 + 2 * PA_W;
   localparam PH_W = 1 + FUNC_W + 32 + 11 + 4 + 4 + PA_W + 8 + 16 + 8 + 3 + 3;
   localparam NQ_W = FUNC_W + 32 + 11 + 4 + 4 + 16 + 8 + 3 + 3 + 16;
 
@@ -330,14 +331,34 @@ module spk_rx_stream #(
   wire [      DATA_W-1:0] pw2_data;
   wire                    ph_push;
   wire [        PH_W-1:0] ph_data;
+  wire                    ph2_push;
+  wire [        PH_W-1:0] ph2_data;
   wire                    np_push;
   wire [        NQ_W-1:0] np_data;
-  wire                    vd_cr_ph;
-  wire [             8:0] vd_cr_pd;
-  wire                    vd_cr_nph;
-  wire [             8:0] vd_cr_npd;
+  wire                    np2_push;
+  wire [        NQ_W-1:0] np2_data;
+  wire                    vd_cv_valid;
+  wire [       TAG_W-1:0] vd_cv_tag;
+  wire                    vd_cv_ok;
+  // the valid flag carries the failure
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    vd_cv_fail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [            15:0] vd_cv_pseq;
+  wire                    vd_cv_relaxed;
+  wire                    vd_cv2_valid;
+  wire [       TAG_W-1:0] vd_cv2_tag;
+  wire                    vd_cv2_ok;
+  wire [            15:0] vd_cv2_pseq;
+  wire                    vd_cv2_relaxed;
+  wire [             1:0] vd_cr_ph;
+  wire [             9:0] vd_cr_pd;
+  wire [             1:0] vd_cr_nph;
+  wire [             9:0] vd_cr_npd;
   wire                    vd_dec_valid;
   wire [      FUNC_W-1:0] vd_dec_func;
+  wire                    vd_dec2_valid;
+  wire [      FUNC_W-1:0] vd_dec2_func;
   wire                    vd_evt_valid;
   wire [    STREAM_W-1:0] vd_evt_stream;
   wire [`SPK_SFAIL_W-1:0] vd_evt_cause;
@@ -369,7 +390,8 @@ module spk_rx_stream #(
       .SE_W    (SE_W),
       .P_ROWS  (P_ROWS),
       .PH_W    (PH_W),
-      .NQ_W    (NQ_W)
+      .NQ_W    (NQ_W),
+      .VQ_W    (VQ_W)
   ) u_out (
       .clk               (clk),
       .rst               (flush),
@@ -398,20 +420,31 @@ module spk_rx_stream #(
       .cb_wr2_data       (cb_wr2_data),
       .ph_push           (ph_push),
       .ph_data           (ph_data),
+      .ph2_push          (ph2_push),
+      .ph2_data          (ph2_data),
       .np_push           (np_push),
       .np_data           (np_data),
-      .cv_valid          (cv_valid),
-      .cv_tag            (cv_tag),
-      .cv_ok             (cv_ok),
-      .cv_fail           (cv_fail),
-      .cv_pseq           (cv_pseq),
-      .cv_relaxed        (cv_relaxed),
+      .np2_push          (np2_push),
+      .np2_data          (np2_data),
+      .cv_valid          (vd_cv_valid),
+      .cv_tag            (vd_cv_tag),
+      .cv_ok             (vd_cv_ok),
+      .cv_fail           (vd_cv_fail),
+      .cv_pseq           (vd_cv_pseq),
+      .cv_relaxed        (vd_cv_relaxed),
+      .cv2_valid         (vd_cv2_valid),
+      .cv2_tag           (vd_cv2_tag),
+      .cv2_ok            (vd_cv2_ok),
+      .cv2_pseq          (vd_cv2_pseq),
+      .cv2_relaxed       (vd_cv2_relaxed),
       .vd_cr_ph          (vd_cr_ph),
       .vd_cr_pd          (vd_cr_pd),
       .vd_cr_nph         (vd_cr_nph),
       .vd_cr_npd         (vd_cr_npd),
       .vd_dec_valid      (vd_dec_valid),
       .vd_dec_func       (vd_dec_func),
+      .vd_dec2_valid     (vd_dec2_valid),
+      .vd_dec2_func      (vd_dec2_func),
       .stream_active     (stream_active),
       .vd_evt_valid      (vd_evt_valid),
       .vd_evt_stream     (vd_evt_stream),
@@ -424,6 +457,38 @@ module spk_rx_stream #(
       .vd_log_func       (rxs_evt_func),
       .vd_log_code       (rxs_evt_code),
       .vd_log_hdr        (rxs_evt_hdr)
+  );
+
+  // --------------------------------------------------------------------------
+  // Completion verdicts to the DMA unit
+  // --------------------------------------------------------------------------
+  // An entry with two completions adds one waiting verdict, and its second
+  // completion carries no data and ends its read, so half the read tags
+  // bound the queue. The four more cover the verdicts of a run's first entry.
+  localparam CVQ_N = (SEG_N > 1) ? (1 << TAG_W) / 2 + 4 : 2;
+
+  spk_rx_stream_cvq #(
+      .TAG_W(TAG_W),
+      .DEPTH(CVQ_N)
+  ) u_cvq (
+      .clk           (clk),
+      .rst           (flush),
+      .first_valid   (vd_cv_valid),
+      .first_tag     (vd_cv_tag),
+      .first_ok      (vd_cv_ok),
+      .first_pseq    (vd_cv_pseq),
+      .first_relaxed (vd_cv_relaxed),
+      .second_valid  (vd_cv2_valid),
+      .second_tag    (vd_cv2_tag),
+      .second_ok     (vd_cv2_ok),
+      .second_pseq   (vd_cv2_pseq),
+      .second_relaxed(vd_cv2_relaxed),
+      .cv_valid      (cv_valid),
+      .cv_tag        (cv_tag),
+      .cv_ok         (cv_ok),
+      .cv_fail       (cv_fail),
+      .cv_pseq       (cv_pseq),
+      .cv_relaxed    (cv_relaxed)
   );
 
   // --------------------------------------------------------------------------
@@ -453,8 +518,12 @@ module spk_rx_stream #(
       .flush          (flush),
       .ph_push        (ph_push),
       .ph_data        (ph_data),
+      .ph2_push       (ph2_push),
+      .ph2_data       (ph2_data),
       .np_push        (np_push),
       .np_data        (np_data),
+      .np2_push       (np2_push),
+      .np2_data       (np2_data),
       .pw_valid       (pw_valid),
       .pw_row         (pw_row),
       .pw_data        (pw_data),
@@ -525,13 +594,13 @@ module spk_rx_stream #(
       nph_pend_reg <= 6'd0;
       npd_pend_reg <= 10'd0;
     end else begin
-      ph_pend_reg <= ph_pend_reg + {5'd0, in_cr_ph_n} + {6'd0, vd_cr_ph} + {6'd0, pop_cr} -
+      ph_pend_reg <= ph_pend_reg + {5'd0, in_cr_ph_n} + {5'd0, vd_cr_ph} + {6'd0, pop_cr} -
           {6'd0, ph_ret};
-      pd_pend_reg <= pd_pend_reg + {2'd0, in_cr_pd} + {3'd0, vd_cr_pd} +
+      pd_pend_reg <= pd_pend_reg + {2'd0, in_cr_pd} + {2'd0, vd_cr_pd} +
           (pop_cr ? {3'd0, pop_pd} : 12'd0) - {7'd0, pd_ret};
-      nph_pend_reg <= nph_pend_reg + {4'd0, in_cr_nph_n} + {5'd0, vd_cr_nph} + {5'd0, np_pop} +
+      nph_pend_reg <= nph_pend_reg + {4'd0, in_cr_nph_n} + {4'd0, vd_cr_nph} + {5'd0, np_pop} +
           {5'd0, rtr_cfg_credit} - {5'd0, nph_ret};
-      npd_pend_reg <= npd_pend_reg + in_cr_npd + {1'b0, vd_cr_npd} +
+      npd_pend_reg <= npd_pend_reg + in_cr_npd + vd_cr_npd +
           {9'd0, rtr_cfg_credit && rtr_cfg_credit_data} - {5'd0, npd_ret};
     end
   end
@@ -560,6 +629,7 @@ module spk_rx_stream #(
           if (inc_valid[g] && inc_func[g*FUNC_W+:FUNC_W] == f[FUNC_W-1:0]) up = up + 1'b1;
         end
         if (vd_dec_valid && vd_dec_func == f[FUNC_W-1:0]) down = down + 1'b1;
+        if (vd_dec2_valid && vd_dec2_func == f[FUNC_W-1:0]) down = down + 1'b1;
         if (ph_pop && !ph_skip && ph_func == f[FUNC_W-1:0]) down = down + 1'b1;
         if (np_pop && mq_np_func == f[FUNC_W-1:0]) down = down + 1'b1;
         busy_cnt_reg[f] <= busy_cnt_reg[f] + up - down;

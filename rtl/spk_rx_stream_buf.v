@@ -15,11 +15,15 @@ module spk_rx_stream_buf #(
     input wire clk,
     input wire flush,
 
-    // verdicts and plaintext rows
+    // verdicts, two a cycle, and plaintext rows
     input wire                      ph_push,
     input wire [          PH_W-1:0] ph_data,
+    input wire                      ph2_push,
+    input wire [          PH_W-1:0] ph2_data,
     input wire                      np_push,
     input wire [          NQ_W-1:0] np_data,
+    input wire                      np2_push,
+    input wire [          NQ_W-1:0] np2_data,
     input wire                      pw_valid,
     input wire [$clog2(P_ROWS)-1:0] pw_row,
     input wire [        DATA_W-1:0] pw_data,
@@ -78,18 +82,20 @@ module spk_rx_stream_buf #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PH_W-1:0] ph_head;
 
-  spk_rx_stream_fifo #(
+  spk_rx_stream_fifo2 #(
       .WIDTH(PH_W),
       .DEPTH(PH_N)
   ) u_posted_hdr (
-      .clk      (clk),
-      .rst      (flush),
-      .push     (ph_push),
-      .push_data(ph_data),
-      .pop      (ph_pop),
-      .head     (ph_head),
-      .empty    (ph_empty),
-      .full     (ph_full)
+      .clk       (clk),
+      .rst       (flush),
+      .push      (ph_push),
+      .push_data (ph_data),
+      .push2     (ph2_push),
+      .push2_data(ph2_data),
+      .pop       (ph_pop),
+      .head      (ph_head),
+      .empty     (ph_empty),
+      .full      (ph_full)
   );
 
   wire [      31:0] ph_addr = ph_head[1+FUNC_W+:32];
@@ -218,18 +224,20 @@ module spk_rx_stream_buf #(
 
   assign np_pop = mq_np_valid && mq_np_ready;
 
-  spk_rx_stream_fifo #(
+  spk_rx_stream_fifo2 #(
       .WIDTH(NQ_W),
       .DEPTH(NPH_N)
   ) u_nonposted (
-      .clk      (clk),
-      .rst      (flush),
-      .push     (np_push),
-      .push_data(np_data),
-      .pop      (np_pop),
-      .head     (np_head),
-      .empty    (np_empty),
-      .full     (np_full)
+      .clk       (clk),
+      .rst       (flush),
+      .push      (np_push),
+      .push_data (np_data),
+      .push2     (np2_push),
+      .push2_data(np2_data),
+      .pop       (np_pop),
+      .head      (np_head),
+      .empty     (np_empty),
+      .full      (np_full)
   );
 
   assign mq_np_valid = !np_empty;

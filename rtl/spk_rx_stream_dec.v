@@ -101,6 +101,8 @@ module spk_rx_stream_dec #(
   localparam R_T = R_ROW + ROW_W;
 
   localparam CLS_DROP = 2'd0;
+  localparam CLS_P = 2'd1;
+  localparam CLS_CPL = 2'd3;
 
   // discard flag of prefix DW0
   localparam [31:0] PFX_DISC_CLEAR = 32'hFFEF_FFFF;
@@ -414,16 +416,20 @@ module spk_rx_stream_dec #(
   wire msg_here = c_start[0] || c_start[1];
   wire msg_ctx = c_start[1];
 
-  // A beat splits into two GCM beats when its two contexts both need an end
-  // record, or the first one's message runs over the second one's lanes. The
-  // rows of both go in one side record when the second context does not end
-  // in this beat and is a stream TLP or fills no row. The head of a stream
-  // TLP holds at most two payload DWs, so it fills at most one row, which the
-  // row assembly holds for a beat.
+  // A beat splits into two GCM beats when the first context's message runs
+  // over the second one's lanes, or when both need an end record and the
+  // second has a prefix or completion data, because the second end record
+  // carries no tag, header or completion rows. It also splits when both
+  // have rows and the second is a clear completion head that fills a row. A
+  // stream head holds at most two payload DWs, so it fills at most one row,
+  // which the row assembly holds for a beat.
   wire second_head = !ctx_end[1] && (c_rec[1][R_MSG] || !c_row_full[1]);
+  wire second_posted = ctx_end[1] && (c_rec[1][R_CLS+:2] == CLS_P) && !c_row_full[1];
+  wire second_clear = !c_rec[1][R_PFX] &&
+      !(c_rec[1][R_CAND] && (c_rec[1][R_CLS+:2] == CLS_CPL));
   wire split = (SEG_N > 1) && ctx_val[0] && ctx_val[1] &&
-      ((c_rec[0][R_CAND] && c_rec[1][R_CAND] && !second_head) || (c_act[0] && c_act[1]) ||
-       c_cut[0]);
+      ((c_rec[0][R_CAND] && c_rec[1][R_CAND] && !second_head && !second_posted) ||
+       (c_act[0] && c_act[1] && !second_clear) || c_cut[0]);
 
   // --------------------------------------------------------------------------
   // Open TLP tracker

@@ -14,7 +14,8 @@ module spk_rx_stream_out #(
     parameter SE_W     = 8,
     parameter P_ROWS   = 160,
     parameter PH_W     = 8,
-    parameter NQ_W     = 8
+    parameter NQ_W     = 8,
+    parameter VQ_W     = 2 * REC_W + 149 + 2 * $clog2(P_ROWS)
 ) (
     input wire clk,
     input wire rst,
@@ -30,14 +31,13 @@ module spk_rx_stream_out #(
     input  wire [SE_W-1:0] se_head,
 
     // verdict queue (records waiting for their tag)
-    output wire                                  vq_push,
-    output wire [REC_W+132+8+$clog2(P_ROWS)-1:0] vq_data,
-    output wire                                  vq_pop,
-    input  wire [REC_W+132+8+$clog2(P_ROWS)-1:0] vq_head,
-    input  wire                                  vq_empty,
+    output wire            vq_push,
+    output wire [VQ_W-1:0] vq_data,
+    output wire            vq_pop,
+    input  wire [VQ_W-1:0] vq_head,
+    input  wire            vq_empty,
 
-    // posted payload rows, the second row of a last beat and the first of
-    // the next beat
+    // posted payload rows, two consecutive rows in a cycle
     output wire                      pw_valid,
     output wire [$clog2(P_ROWS)-1:0] pw_row,
     output wire [        DATA_W-1:0] pw_data,
@@ -53,25 +53,36 @@ module spk_rx_stream_out #(
     output wire [ ROW_W-1:0] cb_wr2_row,
     output wire [DATA_W-1:0] cb_wr2_data,
 
-    // verdicts
+    // verdicts, the second record of an entry in the second ports
     output wire             ph_push,
     output wire [ PH_W-1:0] ph_data,
+    output wire             ph2_push,
+    output wire [ PH_W-1:0] ph2_data,
     output wire             np_push,
     output wire [ NQ_W-1:0] np_data,
+    output wire             np2_push,
+    output wire [ NQ_W-1:0] np2_data,
     output wire             cv_valid,
     output wire [TAG_W-1:0] cv_tag,
     output wire             cv_ok,
     output wire             cv_fail,
     output wire [     15:0] cv_pseq,
     output wire             cv_relaxed,
+    output wire             cv2_valid,
+    output wire [TAG_W-1:0] cv2_tag,
+    output wire             cv2_ok,
+    output wire [     15:0] cv2_pseq,
+    output wire             cv2_relaxed,
 
     // credits and requests retired at the verdict
-    output wire              vd_cr_ph,
-    output wire [       8:0] vd_cr_pd,
-    output wire              vd_cr_nph,
-    output wire [       8:0] vd_cr_npd,
+    output wire [       1:0] vd_cr_ph,
+    output wire [       9:0] vd_cr_pd,
+    output wire [       1:0] vd_cr_nph,
+    output wire [       9:0] vd_cr_npd,
     output wire              vd_dec_valid,
     output wire [FUNC_W-1:0] vd_dec_func,
+    output wire              vd_dec2_valid,
+    output wire [FUNC_W-1:0] vd_dec2_func,
 
     // tag failure
     input  wire [    STREAM_N-1:0] stream_active,
@@ -138,15 +149,23 @@ module spk_rx_stream_out #(
   localparam S_B_P = S_B_SH + LDW;
   localparam S_B_N = S_B_P + LDW;
   localparam S_B_ROW = S_B_N + LDW + 1;
+  localparam S_B_END = S_B_ROW + ROW_W;
+  localparam S_SWAP = S_B_END + 1;
+  localparam S_C_EV = S_SWAP + 1;
+  localparam S_C_REC = S_C_EV + 1;
 
-  // verdict record: {rows, first row, lookup ok, cause, received tag, record}
+  // verdict record: {rows, first row, lookup ok, cause, received tag, record},
+  // then the second record {valid, record, first row, rows}
   localparam V_LKOK = 0;
   localparam V_LKC = 1;
   localparam V_RXTAG = 4;
   localparam V_REC = 132;
   localparam V_PSTART = V_REC + REC_W;
   localparam V_PROWS = V_PSTART + PA_W;
-  localparam VQ_W = V_PROWS + 8;
+  localparam V_B_EV = V_PROWS + 8;
+  localparam V_B_REC = V_B_EV + 1;
+  localparam V_B_PSTART = V_B_REC + REC_W;
+  localparam V_B_PROWS = V_B_PSTART + PA_W;
 
   // --------------------------------------------------------------------------
   // Row assembly
@@ -164,7 +183,6 @@ module spk_rx_stream_out #(
   reg [PA_W-1:0] pw_ptr_reg;
   reg [PA_W-1:0] pstart_reg;
   reg cpl_reg;
-  reg pend_reg;
 
   reg [DATA_W-1:0] rot;
   reg [DATA_W-1:0] rot_b;
@@ -179,8 +197,9 @@ module spk_rx_stream_out #(
   reg [LDW-1:0] q;
   integer l;
 
-  // head of a second TLP in the beat
+  // head of a second TLP in the beat, or a short posted write that ends in it
   wire st_b_en = beat && se_head[S_B_EN];
+  wire st_b_end = se_head[S_B_END];
   wire [LDW-1:0] st_b_sh = se_head[S_B_SH+:LDW];
   wire [LDW-1:0] st_b_p = se_head[S_B_P+:LDW];
   wire [LDW:0] st_b_n = se_head[S_B_N+:LDW+1];
@@ -234,64 +253,100 @@ module spk_rx_stream_out #(
     end
   endfunction
 
-  // end record for the verdict
+  // Posted rows are numbered as they are emitted, in TLP order. A short
+  // posted write that ends in segment 1 writes its only row after the rows
+  // of the first TLP.
+  wire emit1_posted = emit1 && !st_cpl;
+  wire emit2_posted = emit2 && !st_cpl;
+  wire emit_b = st_b_en && st_b_end && !se_head[S_B_CPL] && (st_b_n != {(LDW + 1) {1'b0}});
+  wire [PA_W-1:0] ptr_after_one = p_next(pw_ptr_reg);
+  wire [PA_W-1:0] ptr_after_two = p_next(ptr_after_one);
+  wire [PA_W-1:0] ptr_after_emits = emit1_posted ?
+      (emit2_posted ? ptr_after_two : ptr_after_one) : pw_ptr_reg;
+  wire [PA_W-1:0] b_pstart = ptr_after_emits;
+  wire [PA_W-1:0] ptr_next = emit_b ? p_next(ptr_after_emits) : ptr_after_emits;
+
+  // end records for the verdict
   wire ev = beat && se_head[S_EV];
-  wire ev_stored = st_en && st_end;
+  wire ev_second = se_head[S_C_EV];
+  wire swap = se_head[S_SWAP];
+  wire ev_stored = st_en && st_end && !swap;
   // rows written for the posted TLP, counted so that a frame cut short frees
   // exactly what it used
   reg [7:0] rows_reg;
   wire [7:0] rows_before = st_first ? 8'd0 : rows_reg;
-  wire [7:0] ev_rows = ev_stored && !se_head[S_CPL] ?
-      rows_before + {7'd0, emit1} + {7'd0, emit2} : 8'd0;
-  wire [VQ_W-1:0] ev_vq = {ev_rows, pstart_now, se_head[S_EV+1+:V_REC+REC_W]};
-
-  reg [DATA_W-1:0] pend_data_reg;
-  reg [PA_W-1:0] pend_prow_reg;
-
-  // Posted rows are numbered as they are emitted, the second row of a beat
-  // with the first.
-  wire emit1_posted = emit1 && !st_cpl;
-  wire emit2_posted = emit2 && !st_cpl;
-  wire [PA_W-1:0] ptr_after_one = p_next(pw_ptr_reg);
-  wire [PA_W-1:0] ptr_after_emits = emit1_posted ?
-      (emit2_posted ? p_next(ptr_after_one) : ptr_after_one) : pw_ptr_reg;
-  wire [PA_W-1:0] b_pstart = ptr_after_emits;
+  wire [7:0] rows_stored = rows_before + {7'd0, emit1_posted} + {7'd0, emit2_posted};
+  wire [7:0] ev_rows = (ev_stored && !se_head[S_CPL]) ? rows_stored : 8'd0;
+  wire [7:0] second_rows = swap ? rows_stored : {7'd0, emit_b};
+  wire [PA_W-1:0] second_pstart = swap ? pstart_now : b_pstart;
+  wire [VQ_W-1:0] ev_vq = {
+    second_rows,
+    second_pstart,
+    se_head[S_C_REC+:REC_W],
+    ev_second,
+    ev_rows,
+    pstart_now,
+    se_head[S_EV+1+:V_REC+REC_W]
+  };
 
   // The second completion row of a cycle is the held head row or the second
   // row of a last beat. Only a frame cut short can have both, and its rows
   // are never released, so its second row is dropped then.
   wire second_load = hold_use || (emit2 && st_cpl);
 
-  // write slots: a beat's first row and its second completion row, and a
-  // second posted row one cycle later
+  // Posted rows leave in order, two a cycle, so the two rows of a cycle are
+  // consecutive and fall in different banks. A beat can emit three rows (the
+  // last two of one TLP and a short write beside it), and the third waits a
+  // cycle in the carry register. A beat with three rows never follows one
+  // that left a row waiting, because the short write in segment 1 ended
+  // there, so one waiting row is enough.
+  reg carry_valid_reg;
+  reg [PA_W-1:0] carry_prow_reg;
+  reg [DATA_W-1:0] carry_data_reg;
+  wire [DATA_W-1:0] new0_data = emit1_posted ? emit1_data : head_b;
+  wire [DATA_W-1:0] new1_data = emit2_posted ? leftover : head_b;
+  wire new0 = emit1_posted || emit_b;
+  wire new1 = emit1_posted && (emit2_posted || emit_b);
+  wire new2 = emit2_posted && emit_b;
+  wire slot0_valid = carry_valid_reg || new0;
+  wire slot1_valid = carry_valid_reg ? new0 : new1;
+  wire carry_next = carry_valid_reg ? new1 : new2;
+  wire [PA_W-1:0] slot0_prow = carry_valid_reg ? carry_prow_reg : pw_ptr_reg;
+  wire [PA_W-1:0] slot1_prow = carry_valid_reg ? pw_ptr_reg : ptr_after_one;
+  wire [PA_W-1:0] carry_prow = carry_valid_reg ? ptr_after_one : ptr_after_two;
+
+  // write slots: a beat's first completion row and its second, and two
+  // posted rows
   reg w_valid_reg;
-  reg w_cpl_reg;
   reg [ROW_W-1:0] w_row_reg;
-  reg [PA_W-1:0] w_prow_reg;
   reg [DATA_W-1:0] w_data_reg;
   reg second_valid_reg;
   reg [ROW_W-1:0] second_row_reg;
   reg [DATA_W-1:0] second_data_reg;
-  reg w2_valid_reg;
-  reg [PA_W-1:0] w2_prow_reg;
-  reg [DATA_W-1:0] w2_data_reg;
+  reg p_valid_reg;
+  reg [PA_W-1:0] p_prow_reg;
+  reg [DATA_W-1:0] p_data_reg;
+  reg p2_valid_reg;
+  reg [PA_W-1:0] p2_prow_reg;
+  reg [DATA_W-1:0] p2_data_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       w_valid_reg <= 1'b0;
       second_valid_reg <= 1'b0;
-      w2_valid_reg <= 1'b0;
-      pend_reg <= 1'b0;
+      p_valid_reg <= 1'b0;
+      p2_valid_reg <= 1'b0;
+      carry_valid_reg <= 1'b0;
       hold_valid_reg <= 1'b0;
       pw_ptr_reg <= {PA_W{1'b0}};
       cpl_reg <= 1'b0;
     end else begin
-      w_valid_reg <= emit1;
+      w_valid_reg <= emit1 && st_cpl;
       second_valid_reg <= second_load;
-      w2_valid_reg <= pend_reg;
-      pend_reg <= emit2_posted;
-      pw_ptr_reg <= ptr_after_emits;
-      if (emit1) w_cpl_reg <= st_cpl;
+      p_valid_reg <= slot0_valid;
+      p2_valid_reg <= slot1_valid;
+      carry_valid_reg <= carry_next;
+      pw_ptr_reg <= ptr_next;
       if (hold_load) hold_valid_reg <= 1'b1;
       else if (st_en) hold_valid_reg <= 1'b0;
       if (st_b_en) cpl_reg <= se_head[S_B_CPL];
@@ -315,33 +370,36 @@ module spk_rx_stream_out #(
       hold_row_reg  <= se_head[S_B_ROW+:ROW_W];
       hold_data_reg <= row_b;
     end
-    if (emit2_posted) begin
-      pend_data_reg <= leftover;
-      pend_prow_reg <= ptr_after_one;
-    end
-    if (emit1) begin
+    if (emit1 && st_cpl) begin
       w_row_reg  <= row_now;
-      w_prow_reg <= pw_ptr_reg;
       w_data_reg <= emit1_data;
     end
     if (second_load) begin
       second_row_reg  <= hold_use ? hold_row_reg : row_now + 1'b1;
       second_data_reg <= hold_use ? hold_data_reg : leftover;
     end
-    if (pend_reg) begin
-      w2_prow_reg <= pend_prow_reg;
-      w2_data_reg <= pend_data_reg;
+    if (slot0_valid) begin
+      p_prow_reg <= slot0_prow;
+      p_data_reg <= carry_valid_reg ? carry_data_reg : new0_data;
+    end
+    if (slot1_valid) begin
+      p2_prow_reg <= slot1_prow;
+      p2_data_reg <= carry_valid_reg ? new0_data : new1_data;
+    end
+    if (carry_next) begin
+      carry_prow_reg <= carry_prow;
+      carry_data_reg <= carry_valid_reg ? new1_data : head_b;
     end
   end
 
   assign se_pop = beat;
-  assign pw_valid = w_valid_reg && !w_cpl_reg;
-  assign pw_row = w_prow_reg;
-  assign pw_data = w_data_reg;
-  assign pw2_valid = w2_valid_reg;
-  assign pw2_row = w2_prow_reg;
-  assign pw2_data = w2_data_reg;
-  assign cb_wr_valid = w_valid_reg && w_cpl_reg;
+  assign pw_valid = p_valid_reg;
+  assign pw_row = p_prow_reg;
+  assign pw_data = p_data_reg;
+  assign pw2_valid = p2_valid_reg;
+  assign pw2_row = p2_prow_reg;
+  assign pw2_data = p2_data_reg;
+  assign cb_wr_valid = w_valid_reg;
   assign cb_wr_row = w_row_reg;
   assign cb_wr_data = w_data_reg;
   assign cb_wr2_valid = second_valid_reg;
@@ -410,18 +468,43 @@ module spk_rx_stream_out #(
   wire v_bad = v_rec[R_BADF];
   wire v_deliver = v_good && !v_disc && !v_bad && (v_cls != CLS_DROP);
   wire v_skip = !v_deliver && (v_cls == CLS_P) && (v_rows != 8'd0);
+  wire v_posted = v_deliver && (v_cls == CLS_P);
+
+  // The second record is a clear TLP without a prefix, so it is good and
+  // takes its verdict with the first one.
+  wire b_valid = vq_head[V_B_EV];
+  wire [REC_W-1:0] b_rec = vq_head[V_B_REC+:REC_W];
+  wire [1:0] b_cls = b_rec[R_CLS+:2];
+  wire [7:0] b_rows = vq_head[V_B_PROWS+:8];
+  wire b_deliver = !b_rec[R_BADF] && !b_rec[R_DISC] && (b_cls != CLS_DROP);
+  wire b_skip = !b_deliver && (b_cls == CLS_P) && (b_rows != 8'd0);
+  wire b_posted = b_valid && b_deliver && (b_cls == CLS_P);
+  wire [15:0] b_pseq = pseq_reg + {15'd0, v_posted};
+
+  // credits of both records that are not held by a buffer
+  wire a_cr_ph = v_rec[R_CRP] && !(v_deliver || v_skip);
+  wire a_cr_nph = v_rec[R_CRNP] && !v_deliver;
+  wire b_cr_ph = b_valid && b_rec[R_CRP] && !(b_deliver || b_skip);
+  wire b_cr_nph = b_valid && b_rec[R_CRNP] && !b_deliver;
 
   reg cv_valid_reg;
   reg [TAG_W-1:0] cv_tag_reg;
   reg cv_ok_reg;
   reg [15:0] cv_pseq_reg;
   reg cv_relaxed_reg;
-  reg cr_ph_reg;
-  reg [8:0] cr_pd_reg;
-  reg cr_nph_reg;
-  reg [8:0] cr_npd_reg;
+  reg cv2_valid_reg;
+  reg [TAG_W-1:0] cv2_tag_reg;
+  reg cv2_ok_reg;
+  reg [15:0] cv2_pseq_reg;
+  reg cv2_relaxed_reg;
+  reg [1:0] cr_ph_reg;
+  reg [9:0] cr_pd_reg;
+  reg [1:0] cr_nph_reg;
+  reg [9:0] cr_npd_reg;
   reg dec_valid_reg;
   reg [FUNC_W-1:0] dec_func_reg;
+  reg dec2_valid_reg;
+  reg [FUNC_W-1:0] dec2_func_reg;
   reg evt_valid_reg;
   reg [STREAM_W-1:0] evt_stream_reg;
   integer f;
@@ -431,23 +514,27 @@ module spk_rx_stream_out #(
       vd_failed_reg <= {STREAM_N{1'b0}};
       pseq_reg <= 16'd0;
       cv_valid_reg <= 1'b0;
-      cr_ph_reg <= 1'b0;
-      cr_nph_reg <= 1'b0;
+      cv2_valid_reg <= 1'b0;
+      cr_ph_reg <= 2'd0;
+      cr_nph_reg <= 2'd0;
       dec_valid_reg <= 1'b0;
+      dec2_valid_reg <= 1'b0;
       evt_valid_reg <= 1'b0;
     end else begin
       for (f = 0; f < STREAM_N; f = f + 1) begin
         if (!stream_active[f]) vd_failed_reg[f] <= 1'b0;
       end
       cv_valid_reg <= vd_go && (v_cls == CLS_CPL);
-      cr_ph_reg <= vd_go && v_rec[R_CRP] && !(v_deliver || v_skip);
-      cr_nph_reg <= vd_go && v_rec[R_CRNP] && !v_deliver;
+      cv2_valid_reg <= vd_go && b_valid && (b_cls == CLS_CPL);
+      cr_ph_reg <= vd_go ? {1'b0, a_cr_ph} + {1'b0, b_cr_ph} : 2'd0;
+      cr_nph_reg <= vd_go ? {1'b0, a_cr_nph} + {1'b0, b_cr_nph} : 2'd0;
       dec_valid_reg <= vd_go && v_rec[R_REQ] && !v_deliver;
+      dec2_valid_reg <= vd_go && b_valid && b_rec[R_REQ] && !b_deliver;
       evt_valid_reg <= vd_go && vd_msg && !v_bad && v_lk_ok && !v_tag_ok && v_active &&
           !vd_failed_reg[v_stream];
       if (vd_go) begin
         if (vd_msg && !v_good && !v_bad && v_active) vd_failed_reg[v_stream] <= 1'b1;
-        if (v_deliver && v_cls == CLS_P) pseq_reg <= pseq_reg + 1'b1;
+        pseq_reg <= b_pseq + {15'd0, b_posted};
       end
     end
   end
@@ -457,9 +544,16 @@ module spk_rx_stream_out #(
     cv_ok_reg <= v_deliver;
     cv_pseq_reg <= pseq_reg;
     cv_relaxed_reg <= v_rec[R_RO];
-    cr_pd_reg <= v_rec[R_CRP] ? v_rec[R_CRD+:9] : 9'd0;
-    cr_npd_reg <= v_rec[R_CRNP] ? v_rec[R_CRD+:9] : 9'd0;
+    cv2_tag_reg <= b_rec[R_TAG+:TAG_W];
+    cv2_ok_reg <= b_deliver;
+    cv2_pseq_reg <= b_pseq;
+    cv2_relaxed_reg <= b_rec[R_RO];
+    cr_pd_reg <= (a_cr_ph ? {1'b0, v_rec[R_CRD+:9]} : 10'd0) +
+        (b_cr_ph ? {1'b0, b_rec[R_CRD+:9]} : 10'd0);
+    cr_npd_reg <= (a_cr_nph ? {1'b0, v_rec[R_CRD+:9]} : 10'd0) +
+        (b_cr_nph ? {1'b0, b_rec[R_CRD+:9]} : 10'd0);
     dec_func_reg <= v_rec[R_FUNC+:FUNC_W];
+    dec2_func_reg <= b_rec[R_FUNC+:FUNC_W];
     evt_stream_reg <= v_stream;
   end
 
@@ -492,18 +586,53 @@ module spk_rx_stream_out #(
     v_rec[R_ADDR+:32],
     v_rec[R_FUNC+:FUNC_W]
   };
+  assign ph2_push = vd_go && b_valid && (b_cls == CLS_P) && (b_deliver || b_skip);
+  assign ph2_data = {
+    b_rec[R_TC+:3],
+    b_rec[R_ATTR+:3],
+    b_rec[R_TAG+:8],
+    b_rec[R_REQID+:16],
+    b_rows,
+    vq_head[V_B_PSTART+:PA_W],
+    b_rec[R_LBE+:4],
+    b_rec[R_FBE+:4],
+    b_rec[R_LEN+:11],
+    b_rec[R_ADDR+:32],
+    b_rec[R_FUNC+:FUNC_W],
+    b_skip
+  };
+  assign np2_push = vd_go && b_valid && (b_cls == CLS_NP) && b_deliver;
+  assign np2_data = {
+    b_pseq,
+    b_rec[R_TC+:3],
+    b_rec[R_ATTR+:3],
+    b_rec[R_TAG+:8],
+    b_rec[R_REQID+:16],
+    b_rec[R_LBE+:4],
+    b_rec[R_FBE+:4],
+    b_rec[R_LEN+:11],
+    b_rec[R_ADDR+:32],
+    b_rec[R_FUNC+:FUNC_W]
+  };
   assign cv_valid = cv_valid_reg;
   assign cv_tag = cv_tag_reg;
   assign cv_ok = cv_valid_reg && cv_ok_reg;
   assign cv_fail = cv_valid_reg && !cv_ok_reg;
   assign cv_pseq = cv_pseq_reg;
   assign cv_relaxed = cv_relaxed_reg;
+  assign cv2_valid = cv2_valid_reg;
+  assign cv2_tag = cv2_tag_reg;
+  assign cv2_ok = cv2_ok_reg;
+  assign cv2_pseq = cv2_pseq_reg;
+  assign cv2_relaxed = cv2_relaxed_reg;
   assign vd_cr_ph = cr_ph_reg;
-  assign vd_cr_pd = cr_ph_reg ? cr_pd_reg : 9'd0;
+  assign vd_cr_pd = (cr_ph_reg != 2'd0) ? cr_pd_reg : 10'd0;
   assign vd_cr_nph = cr_nph_reg;
-  assign vd_cr_npd = cr_nph_reg ? cr_npd_reg : 9'd0;
+  assign vd_cr_npd = (cr_nph_reg != 2'd0) ? cr_npd_reg : 10'd0;
   assign vd_dec_valid = dec_valid_reg;
   assign vd_dec_func = dec_func_reg;
+  assign vd_dec2_valid = dec2_valid_reg;
+  assign vd_dec2_func = dec2_func_reg;
   assign vd_evt_valid = evt_valid_reg;
   assign vd_evt_stream = evt_stream_reg;
   assign vd_evt_cause = `SPK_SFAIL_TAG;

@@ -84,13 +84,18 @@ module spk_rx_stream_side #(
   localparam S_LKC = S_LKOK + 1;
   localparam S_RXTAG = S_LKC + 3;
   localparam S_REC = S_RXTAG + 128;
-  // second store context: the head of a TLP that starts in segment 1
+  // second store context: a TLP that starts in segment 1 beside a stored one
   localparam S_B_EN = S_REC + REC_W;
   localparam S_B_CPL = S_B_EN + 1;
   localparam S_B_SH = S_B_CPL + 1;
   localparam S_B_P = S_B_SH + LDW;
   localparam S_B_N = S_B_P + LDW;
   localparam S_B_ROW = S_B_N + LDW + 1;
+  localparam S_B_END = S_B_ROW + ROW_W;
+  // end record of a TLP that starts and ends in segment 1 beside another end
+  localparam S_SWAP = S_B_END + 1;
+  localparam S_C_EV = S_SWAP + 1;
+  localparam S_C_REC = S_C_EV + 1;
 
   // --------------------------------------------------------------------------
   // Contexts
@@ -118,6 +123,7 @@ module spk_rx_stream_side #(
   // Record assembly
   // --------------------------------------------------------------------------
   reg [SE_W-1:0] se;
+  reg store_second;
   integer c;
   reg [1:0] cr_ph_n;
   reg [9:0] cr_pd;
@@ -125,6 +131,7 @@ module spk_rx_stream_side #(
   reg [9:0] cr_npd;
   always @* begin
     se = {SE_W{1'b0}};
+    store_second = 1'b0;
     cr_ph_n = 2'd0;
     cr_pd = 10'd0;
     cr_nph_n = 2'd0;
@@ -139,7 +146,9 @@ module spk_rx_stream_side #(
           se[S_B_P+:LDW] = p[c];
           se[S_B_N+:LDW+1] = n[c];
           se[S_B_ROW+:ROW_W] = rec[c][R_ROW+:ROW_W];
+          se[S_B_END] = ctx_end[c];
         end else if (rec[c][R_CAND]) begin
+          store_second = c == 1;
           se[S_EN] = !rec[c][R_MSG] || ((ctx_new[c] && msg_ctx == c[0]) ? lk_ok : open_lk_ok);
           se[S_FIRST] = ctx_new[c];
           se[S_END] = ctx_end[c];
@@ -149,7 +158,12 @@ module spk_rx_stream_side #(
           se[S_N+:LDW+1] = n[c];
           se[S_ROW+:ROW_W] = rec[c][R_ROW+:ROW_W];
         end
-        if (ctx_act[c]) begin
+        // The second context's end record goes beside the first one's. It is
+        // a clear TLP, which needs no lookup, tag or header.
+        if (ctx_act[c] && c == 1 && ph_c0 && ctx_act[0]) begin
+          se[S_C_EV] = 1'b1;
+          se[S_C_REC+:REC_W] = rec[c];
+        end else if (ctx_act[c]) begin
           se[S_EV] = 1'b1;
           se[S_LKOK] = (ctx_new[c] && msg_ctx == c[0] && msg) ? lk_ok : open_lk_ok;
           se[S_LKC+:3] = (ctx_new[c] && msg_ctx == c[0] && msg) ? lk_cause : open_lk_cause;
@@ -167,12 +181,14 @@ module spk_rx_stream_side #(
         end
       end
     end
+    se[S_SWAP] = store_second && se[S_C_EV];
   end
 
   assign se_push = beat_fire;
   assign se_data = se;
   assign hq_push = beat_fire && se[S_EV];
-  assign hq_hdr = (ph_c1 && ctx_act[1]) ? {ctx_report[1], ctx_raw[255:128]} :
+  assign hq_hdr = (ph_c1 && ctx_act[1] && !(ph_c0 && ctx_act[0])) ?
+      {ctx_report[1], ctx_raw[255:128]} :
                                           {ctx_report[0], ctx_raw[127:0]};
   assign in_cr_ph_n = beat_fire ? cr_ph_n : 2'd0;
   assign in_cr_pd = beat_fire ? cr_pd : 10'd0;

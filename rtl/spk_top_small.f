@@ -58,7 +58,9 @@ rtl/spk_rx_stream_buf.v
 rtl/spk_rx_stream_dec.v
 rtl/spk_rx_stream_early.v
 rtl/spk_rx_stream_fail.v
+rtl/spk_rx_stream_cvq.v
 rtl/spk_rx_stream_fifo.v
+rtl/spk_rx_stream_fifo2.v
 rtl/spk_rx_stream_in.v
 rtl/spk_rx_stream_lookup.v
 rtl/spk_rx_stream_out.v

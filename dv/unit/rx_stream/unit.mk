@@ -17,6 +17,8 @@ RX_STREAM_SRC   := $(RX_STREAM_DIR)/tb_rx_stream.sv \
                    $(RTL_DIR)/spk_rx_stream_lookup.v \
                    $(RTL_DIR)/spk_rx_stream_out.v \
                    $(RTL_DIR)/spk_rx_stream_fifo.v \
+                   $(RTL_DIR)/spk_rx_stream_fifo2.v \
+                   $(RTL_DIR)/spk_rx_stream_cvq.v \
                    $(RTL_DIR)/spk_ram_1r1w.v
 RX_STREAM_CASES := mixed errors latency tagfail cplfail slow malformed
 
