@@ -152,7 +152,12 @@ module spk_rx_stream_out_chk #(
     input wire pw_valid,
     input wire pw2_valid,
     input wire [7:0] pw_row,
-    input wire [7:0] pw2_row
+    input wire [7:0] pw2_row,
+    input wire carry_valid_reg,
+    input wire new2,
+    input wire se_pop,
+    input wire ev,
+    input wire ev_second
 );
 
   a_fail_no_posted :
@@ -172,6 +177,14 @@ module spk_rx_stream_out_chk #(
   a_posted_banks :
   assert property (@(posedge clk) disable iff (rst) pw_valid && pw2_valid |->
                    pw_row[0] != pw2_row[0]);
+
+  // one posted row waits at most, and a beat never adds a fourth
+  a_posted_carry :
+  assert property (@(posedge clk) disable iff (rst) carry_valid_reg |-> !new2);
+
+  // a second end record always sits beside a first one
+  a_second_record :
+  assert property (@(posedge clk) disable iff (rst) se_pop && ev_second |-> ev);
 
 endmodule
 
@@ -354,6 +367,29 @@ module spk_rx_stream_fifo_chk (
 
 endmodule
 
+// ----------------------------------------------------------------------------
+// Register FIFO with two pushes
+// ----------------------------------------------------------------------------
+module spk_rx_stream_fifo2_chk #(
+    parameter DEPTH = 4
+) (
+    input wire                       clk,
+    input wire                       rst,
+    input wire                       push,
+    input wire                       push2,
+    input wire                       pop,
+    input wire                       empty,
+    input wire [$clog2(DEPTH+1)-1:0] count_reg
+);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (rst)
+                   32'(count_reg) + 32'(push) + 32'(push2) <= DEPTH + 32'(pop && !empty));
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) pop |-> !empty);
+
+endmodule
+
 bind spk_rx_stream spk_rx_stream_chk #(
     .DATA_W(DATA_W),
     .FUNC_W(FUNC_W),
@@ -441,7 +477,12 @@ bind spk_rx_stream_out spk_rx_stream_out_chk #(
     .pw_valid          (pw_valid),
     .pw2_valid         (pw2_valid),
     .pw_row            (pw_row[7:0]),
-    .pw2_row           (pw2_row[7:0])
+    .pw2_row           (pw2_row[7:0]),
+    .carry_valid_reg   (carry_valid_reg),
+    .new2              (new2),
+    .se_pop            (se_pop),
+    .ev                (ev),
+    .ev_second         (ev_second)
 );
 
 bind spk_rx_stream_lookup spk_rx_stream_lookup_chk u_spk_rx_stream_lookup_chk (
@@ -470,6 +511,18 @@ bind spk_rx_stream_skid spk_rx_stream_skid_chk u_spk_rx_stream_skid_chk (
     .rtr_ready     (rtr_ready),
     .skid_valid_reg(skid_valid_reg),
     .s1_free       (s1_free)
+);
+
+bind spk_rx_stream_fifo2 spk_rx_stream_fifo2_chk #(
+    .DEPTH(DEPTH)
+) u_spk_rx_stream_fifo2_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .push     (push),
+    .push2    (push2),
+    .pop      (pop),
+    .empty    (empty),
+    .count_reg(count_reg)
 );
 
 bind spk_rx_stream_fifo spk_rx_stream_fifo_chk u_spk_rx_stream_fifo_chk (
