@@ -479,7 +479,12 @@ module spk_rx_stream_out #(
   wire b_deliver = !b_rec[R_BADF] && !b_rec[R_DISC] && (b_cls != CLS_DROP);
   wire b_skip = !b_deliver && (b_cls == CLS_P) && (b_rows != 8'd0);
   wire b_posted = b_valid && b_deliver && (b_cls == CLS_P);
-  wire [15:0] b_pseq = pseq_reg + {15'd0, v_posted};
+  // The sums are formed ahead, so the tag compare only selects one.
+  wire [15:0] pseq_one = pseq_reg + 16'd1;
+  wire [15:0] pseq_two = pseq_reg + 16'd2;
+  wire [15:0] b_pseq = v_posted ? pseq_one : pseq_reg;
+  wire [15:0] pseq_next = v_posted ? (b_posted ? pseq_two : pseq_one) :
+      (b_posted ? pseq_one : pseq_reg);
 
   // credits of both records that are not held by a buffer
   wire a_cr_ph = v_rec[R_CRP] && !(v_deliver || v_skip);
@@ -534,7 +539,7 @@ module spk_rx_stream_out #(
           !vd_failed_reg[v_stream];
       if (vd_go) begin
         if (vd_msg && !v_good && !v_bad && v_active) vd_failed_reg[v_stream] <= 1'b1;
-        pseq_reg <= b_pseq + {15'd0, b_posted};
+        pseq_reg <= pseq_next;
       end
     end
   end
