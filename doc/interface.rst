@@ -1911,10 +1911,11 @@ takes one. When an entry carries two completions, the second verdict waits
 in a queue of TAG_N/2 + 4 entries, and later verdicts queue behind it in
 order. A verdict goes straight to ``cv_*`` when nothing waits, so the queue
 adds no cycle on an idle path. The second completion of an entry carries no
-data, so its status is not Successful Completion and it ends its read, whose
-tag is not used again before the verdict has left. Each entry with two
-completions adds one waiting verdict at most. A longer run of such entries
-than the queue holds needs more read tags than TAG_N.
+data. A read is answered without data only with a status other than
+Successful Completion, which ends the read (section 8.2), and its tag is not
+used again before the verdict has left. Each entry with two completions adds
+one waiting verdict at most, so a run of such entries longer than the queue
+would need more reads ended than there are read tags.
 
 The second write port was added because, with one write per cycle, a
 completion whose last beat ended past a row boundary needed a second write
