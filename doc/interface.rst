@@ -1951,8 +1951,8 @@ payload DWs.
 Two ends in one beat were first taken in two cycles, one end record per GCM
 beat. Mixed traffic of completions, posted writes and reads of 4 to 256
 bytes at full rate then had about one beat in ten refused within the
-credits, whenever a completion without data, a read request or a short
-write in the clear followed the end of another TLP in the same beat.
+credits, most of them where a completion without data, a read request or a
+short write in the clear followed the end of another TLP in the same beat.
 
 13 MSI-X, error reporting and DOE
 =================================
