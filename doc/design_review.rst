@@ -469,6 +469,30 @@ cases below. Figures are layout estimates at the slow corner from
        (specification section 6.3).
      - ``make test-mmio`` (fence cases), the checker assertion ``a_w_hold``
        in every top-level test, ``make test-top-random-events``.
+   * - 12
+     - A beat in which two TLPs ended took two cycles, because the verdict
+       queue took one end record per GCM beat. Mixed receive traffic at full
+       rate with two starts per beat had 280 of 2,862 beats refused within
+       the credits, most where a completion without data, a read request or a
+       short write in the clear started and ended in segment 1 beside the end
+       of another TLP.
+     - medium
+     - A verdict entry carries a second end record for a clear TLP without a
+       prefix that ends in segment 1, and both take their verdict in one
+       cycle. The posted and non-posted buffers take two entries per cycle,
+       posted rows leave in order two per cycle with one carry register, and
+       a second completion verdict waits in a queue of TAG_N/2 + 4 entries
+       (specification section 12.4). A second TLP with a prefix or
+       completion data still splits its beat.
+     - ``make test-rx_stream`` (mixed, errors and malformed cases with two
+       ends per beat and a carried posted row),
+       ``make test-rx_stream-rate`` and ``make formal-tag-fail`` pass, with
+       the checker assertions ``a_posted_carry`` and ``a_second_record``.
+       ``make test-top-rx-mixed`` now refuses 42 of 2,652 beats, each a beat
+       with two completion starts that the router takes in two cycles, and
+       stays a known failure. ``make test-top-perf-mixed``,
+       ``make test-top-perf-cpl``, ``make test-top-stream`` and
+       ``make test-top-rx-latency`` pass.
 
 6 Key hazards under traffic
 ===========================
