@@ -464,7 +464,8 @@ module spk_rx_stream #(
   // --------------------------------------------------------------------------
   // An entry with two completions adds one waiting verdict, and its second
   // completion carries no data and ends its read, so half the read tags
-  // bound the queue. The four more cover the verdicts of a run's first entry.
+  // bound the queue. Four more entries cover the first entry of such a run,
+  // whose first completion may carry data.
   localparam CVQ_N = (SEG_N > 1) ? (1 << TAG_W) / 2 + 4 : 2;
 
   spk_rx_stream_cvq #(

@@ -297,9 +297,9 @@ module spk_rx_stream_out #(
   // Posted rows leave in order, two a cycle, so the two rows of a cycle are
   // consecutive and fall in different banks. A beat can emit three rows (the
   // last two of one TLP and a short write beside it), and the third waits a
-  // cycle in the carry register. A beat with three rows never follows one
-  // that left a row waiting, because the short write in segment 1 ended
-  // there, so one waiting row is enough.
+  // cycle in the carry register. The beat after it starts with a new TLP,
+  // because the short write in segment 1 ended, and emits two rows at most,
+  // so one waiting row is enough.
   reg carry_valid_reg;
   reg [PA_W-1:0] carry_prow_reg;
   reg [DATA_W-1:0] carry_data_reg;
