@@ -1901,10 +1901,11 @@ emits three posted rows when the tail of a posted write ends past a row
 boundary in segment 0 and a short posted write starts and ends in segment 1.
 The third row is written one cycle later from a carry register. A beat that
 follows a carry starts with a new TLP, because the short write ended in the
-beat before, and a new TLP emits at most one row in its first beat. The
-carry is therefore never needed twice in a row. A carried row is the last
-row of its TLP, and the posted buffer reads it no earlier than two cycles
-after its verdict, so it is written before it is read.
+beat before, and a new TLP emits at most one row in its first beat. That
+beat therefore emits two rows at most, and the carry never holds more than
+one row. A carried row is the last row of its TLP, and the posted buffer
+reads it no earlier than two cycles after its verdict, so it is written
+before it is read.
 
 Completion verdicts leave on ``cv_*`` at one per cycle, because the DMA unit
 takes one. When an entry carries two completions, the second verdict waits
