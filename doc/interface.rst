@@ -1916,7 +1916,8 @@ data. A read is answered without data only with a status other than
 Successful Completion, which ends the read (section 8.2), and its tag is not
 used again before the verdict has left. Each entry with two completions adds
 one waiting verdict at most, so a run of such entries longer than the queue
-would need more reads ended than there are read tags.
+would need more reads ended than there are read tags. Four more entries
+cover the first entry of such a run, whose first completion may carry data.
 
 The second write port was added because, with one write per cycle, a
 completion whose last beat ended past a row boundary needed a second write
@@ -1929,7 +1930,7 @@ Every row of a completion is written in the cycle after its last beat leaves
 the GCM, which is the cycle in which its end record reaches the head of the
 verdict queue. The verdict is made in the cycle in which the GCM tag arrives
 and the record is at the head of the queue, and ``cv_*`` report it in the
-next cycle. The DMA unit may therefore read every row of a completion from
+next cycle when no completion verdict waits. The DMA unit may therefore read every row of a completion from
 its verdict on.
 
 A beat still takes two cycles in the cases below. The TLPs that the block
