@@ -113,10 +113,10 @@ unless the small build is named.
 | Receive idle beats, 20,000 256-byte posted writes on 16 streams | 85.5% | at most 5% | `make test-top-perf-posted` |
 | Receive idle beats, 20,000 256-byte stream completions | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-cpl` |
 | Mixed receive traffic of 4 to 256 bytes at full rate | no beat refused within the credits | none refused | `make test-top-perf-mixed` |
+| Mixed receive traffic with two starts per beat, completions, posted writes and reads of 4 to 256 bytes, clear and on a stream | 42 of 2,652 beats refused within the credits, each a beat with two completion starts that the router takes in two cycles | none refused | `make test-top-rx-mixed` |
 | Receive stream engine at full rate with two starts per beat, stream posted writes and completions of 4 to 256 bytes, both builds | no beat refused | none refused | `make test-rx_stream-rate` |
 | Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each | 0 cycles on `m_tx` and on `s_rx` | at most 2 | `make test-top-perf-events` |
-| Receive release of posted writes, every size from 4 to 256 bytes | 23 cycles | at most 24 | `make test-top-rx-latency` |
-| Receive release of completions of 64 to 256 bytes | 23 cycles (large build); the small build was not run after the release change | at most 24 | `make test-top-rx-latency`, `make test-top-rx-latency-small` |
+| Receive release of posted writes, every size from 4 to 256 bytes, and of completions of 64 to 256 bytes, at every start | at most 24 cycles, 284 of the 288 cases in 23 (large build); the worst case is a 64-byte completion that starts in segment 1 | at most 24 | `make test-top-rx-latency` |
 | Transmit, last W beat to first TLP beat | within 30 cycles on every write the test times | at most 30 | `make test-top-dma-clear` |
 | No new request at `m_tx` from 8 cycles after a locked-field write, no R data after it | held for a write of each of six filter classes (checker assertions) | | `make test-top-fence-write` |
 | MSI-X requests at full rate on `s_msix` | 600 requests, every MWr counted against the model | none lost | `make test-top-msix-burst` |
@@ -210,12 +210,14 @@ Failing tests:
 
 Missed targets:
 
-- Receive at full rate: a beat whose two TLPs both end in it, which only a
-  clear TLP of at most eight DWs in segment 1 can do, still takes two cycles,
-  because the verdict takes one end record per GCM beat. So does a beat whose
-  segment 1 holds the head of a clear completion that fills a row, or whose
-  first frame is cut short (specification section 12.4). Stream traffic is
-  taken at one beat per cycle.
+- Receive at full rate: the router takes a beat with two completion starts
+  in two cycles, because its completion lookup has one port, so
+  `test-top-rx-mixed` refuses 42 of 2,652 beats. The receive stream engine
+  takes every such beat in one cycle. It still takes two cycles for a beat
+  whose TLP in segment 1 ends in it and has a stream prefix or completion
+  data, whose segment 1 holds the head of a clear completion that fills a
+  row, or whose first frame is cut short (specification section 12.4). The
+  TLPs that the block receives in normal operation produce none of these.
 - Synthesis: spk_gcm misses 2,083 ps by 24 ps and the whole `spk_top` by
   139 ps, after two attempts each. spk_rx_router, spk_rx_stream,
   spk_tx_stream, spk_dma, spk_mmio, spk_cfg and spk_msix_err meet the clock
