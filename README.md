@@ -116,7 +116,7 @@ unless the small build is named.
 | Mixed receive traffic with two starts per beat, completions, posted writes and reads of 4 to 256 bytes, clear and on a stream | 42 of 2,652 beats refused within the credits, each a beat with two completion starts that the router takes in two cycles | none refused | `make test-top-rx-mixed` |
 | Receive stream engine at full rate with two starts per beat, stream posted writes and completions of 4 to 256 bytes, both builds | no beat refused | none refused | `make test-rx_stream-rate` |
 | Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each | 0 cycles on `m_tx` and on `s_rx` | at most 2 | `make test-top-perf-events` |
-| Receive release of posted writes, every size from 4 to 256 bytes, and of completions of 64 to 256 bytes, at every start | at most 24 cycles, 284 of the 288 cases in 23 (large build); the worst case is a 64-byte completion that starts in segment 1 | at most 24 | `make test-top-rx-latency` |
+| Receive release of posted writes, every size from 4 to 256 bytes, and of completions of 64 to 256 bytes, at every start | at most 24 cycles, 284 of the 288 cases in 23 (large build); the worst case is a 64-byte completion that starts in segment 1. 23 cycles in all 192 cases of the small build | at most 24 | `make test-top-rx-latency`, `make test-top-rx-latency-small` |
 | Transmit, last W beat to first TLP beat | within 30 cycles on every write the test times | at most 30 | `make test-top-dma-clear` |
 | No new request at `m_tx` from 8 cycles after a locked-field write, no R data after it | held for a write of each of six filter classes (checker assertions) | | `make test-top-fence-write` |
 | MSI-X requests at full rate on `s_msix` | 600 requests, every MWr counted against the model | none lost | `make test-top-msix-burst` |
@@ -195,11 +195,6 @@ continuous integration.
 
 Failing tests:
 
-- `test-top-rx-latency-small`: completions were released 26 to 28 cycles
-  after their last beat, against 24. The large build now releases them in 23
-  cycles, since the first R beat leaves in the cycle after the last verdict,
-  and the small build has not been run since that change. Posted writes meet
-  the limit.
 - `test-top-perf-posted`: 85.5% of receive beats are idle, because the 64-bit
   MMIO master drains 8 bytes a cycle while posted writes arrive at 51
   (specification section 12.3). The transmit half of the test meets its target.
