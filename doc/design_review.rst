@@ -491,8 +491,9 @@ cases below. Figures are layout estimates at the slow corner from
        ``make test-top-rx-mixed`` now refuses 42 of 2,652 beats, each a beat
        with two completion starts that the router takes in two cycles, and
        stays a known failure. ``make test-top-perf-mixed``,
-       ``make test-top-perf-cpl``, ``make test-top-stream`` and
-       ``make test-top-rx-latency`` pass.
+       ``make test-top-perf-cpl``, ``make test-top-stream``,
+       ``make test-top-rx-latency`` (at most 24 cycles) and
+       ``make test-top-rx-latency-small`` (23 cycles) pass.
 
 6 Key hazards under traffic
 ===========================
