@@ -1410,6 +1410,12 @@ CplLk, CplDLk                         Dropped and logged as unexpected completio
 Malformed TLP                         Dropped and logged
 ====================================  ===============================================
 
+An MRdLk or an atomic op targets the function whose BAR it hits by the rules
+of section 8.1, whatever the state of that function, and targets the PF when
+it hits none. That function logs its error and completes it. An I/O request
+targets the PF, because no function has an I/O BAR. In the UR completion of
+section 9.2 an MRdLk counts as a memory read.
+
 A TLP is malformed when its Fmt and Type are reserved, its Length disagrees
 with its framing, its payload exceeds 256 bytes, a memory request crosses a
 4 KiB boundary, its prefix is not a valid stream prefix (first byte not 0x9E,
