@@ -103,6 +103,7 @@
 `define SPK_KIND_MSGD       4'd7
 `define SPK_KIND_UNSUP_NP   4'd8
 `define SPK_KIND_UNSUP_P    4'd9
+`define SPK_KIND_CPL_LOCK   4'd10
 
 // ----------------------------------------------------------------------------
 // Completion status

@@ -88,7 +88,7 @@ module spk_rx_parser_hdr (
         legal = fmt_3dw;
       end
       `SPK_TYPE_CPL_LOCK: begin
-        kind  = `SPK_KIND_UNSUP_P;
+        kind  = `SPK_KIND_CPL_LOCK;
         legal = fmt_3dw;
       end
       `SPK_TYPE_FETCH_ADD, `SPK_TYPE_SWAP, `SPK_TYPE_CAS: begin

@@ -224,17 +224,15 @@ module spk_rx_router_disp #(
         log          = !(poisoned && pfx);
         code         = poisoned ? `SPK_EVT_POISON : `SPK_EVT_UR;
       end
+      `SPK_KIND_CPL_LOCK: begin
+        dest   = `SPK_DEST_CPL;
+        func   = ({8'd0, requester_id[7:0]} < FUNC_N) ? requester_id[FUNC_W-1:0] : {FUNC_W{1'b0}};
+        log    = !cpl_quiet;
+        code   = `SPK_EVT_UNX_CPL;
+        report = 1'b0;
+      end
       `SPK_KIND_UNSUP_P: begin
-        if (raw_type == `SPK_TYPE_CPL_LOCK) begin
-          dest   = `SPK_DEST_CPL;
-          func   = ({8'd0, requester_id[7:0]} < FUNC_N) ? requester_id[FUNC_W-1:0] :
-                                                         {FUNC_W{1'b0}};
-          log    = !cpl_quiet;
-          code   = `SPK_EVT_UNX_CPL;
-          report = 1'b0;
-        end else begin
-          log = 1'b1;
-        end
+        log = 1'b1;
       end
       `SPK_KIND_MSG, `SPK_KIND_MSGD: begin
         // vendor-defined type 1 is dropped silently

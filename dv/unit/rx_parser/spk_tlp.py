@@ -35,7 +35,7 @@ FIELDS = {
 }
 
 KIND = dict(MRD=0, MWR=1, CFGRD=2, CFGWR=3, CPL=4, CPLD=5, MSG=6, MSGD=7,
-            UNSUP_NP=8, UNSUP_P=9)
+            UNSUP_NP=8, UNSUP_P=9, CPL_LOCK=10)
 
 PREFIX_TYPE = 0x9E
 
@@ -184,7 +184,7 @@ def decode(tlp):
     elif typ == T_CPL and fmt == 2:
         kind = KIND["CPLD"]
     elif typ == T_CPL_LOCK and fmt in (0, 2):
-        kind = KIND["UNSUP_P"]
+        kind = KIND["CPL_LOCK"]
     elif typ in (T_FETCH_ADD, T_SWAP, T_CAS) and fmt in (2, 3):
         kind = KIND["UNSUP_NP"]
     elif (typ >> 3) == 0b10 and fmt == 1:

@@ -291,7 +291,7 @@ def route(env, entry, out):
             completer = rec["CPLID"]
         if not (poisoned and pfx):
             event = EVT_POISON if poisoned else EVT_UR
-    elif kind == K["UNSUP_P"] and raw_type == tlp.T_CPL_LOCK:
+    elif kind == K["CPL_LOCK"]:
         dest = CPL
         fn = rec["REQID"] & 0xFF
         func = fn if fn < env.n else 0
