@@ -58,10 +58,8 @@ module spk_rx_router_cpl (
   // --------------------------------------------------------------------------
   // Header, wire byte order
   // --------------------------------------------------------------------------
-  wire [  7:0] fmt_type = (req_type == `SPK_TYPE_MEM_LOCK) ? {3'b000, `SPK_TYPE_CPL_LOCK} :
-                                                            {3'b000, `SPK_TYPE_CPL};
-
-  assign cpl_hdr[7:0]    = fmt_type;
+  // An MRdLk is answered with a plain Cpl, not a CplLk
+  assign cpl_hdr[7:0]    = {3'b000, `SPK_TYPE_CPL};
   assign cpl_hdr[15:8]   = {1'b0, hdr[`SPK_HDR_TC], 1'b0, attr[2], 2'b00};
   assign cpl_hdr[23:16]  = {2'b00, attr[1:0], 4'b0000};
   assign cpl_hdr[31:24]  = 8'd0;

@@ -170,7 +170,7 @@ def ur_completion(rec, completer_id):
     else:
         count, lower = 4, 0
     attr = rec["ATTR"]
-    b = [0x0B if typ == tlp.T_MEM_LOCK else 0x0A,
+    b = [0x0A,
          (rec["TC"] << 4) | (((attr >> 2) & 1) << 2), (attr & 3) << 4, 0,
          completer_id >> 8, completer_id & 0xFF, (1 << 5) | ((count >> 8) & 0xF), count & 0xFF,
          rec["REQID"] >> 8, rec["REQID"] & 0xFF, rec["TAG"], lower & 0x7F, 0, 0, 0, 0]
