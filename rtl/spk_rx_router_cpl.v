@@ -30,7 +30,6 @@ module spk_rx_router_cpl (
   wire [2:0] attr = hdr[`SPK_HDR_ATTR];
   wire [15:0] requester_id = hdr[`SPK_HDR_REQID];
   wire mem_read = (req_type[4:1] == 4'b0000);
-  wire atomic = (req_type[4:2] == 3'b011);
 
   // --------------------------------------------------------------------------
   // Byte count and lower address
@@ -47,11 +46,11 @@ module spk_rx_router_cpl (
   wire [ 12:0] many_dw_bytes = {length_dw, 2'b00} - {11'd0, first_skip} -
                                (13'd3 - {11'd0, last_top});
   wire [12:0] read_bytes = (length_dw == 11'd1) ? one_dw_bytes : many_dw_bytes;
-  wire [ 12:0] atomic_bytes = (req_type == `SPK_TYPE_CAS) ? {1'b0, length_dw, 1'b0} :
-                                                            {length_dw, 2'b00};
-  // A 4 KiB read encodes its byte count as zero, so bit 12 is dropped
+  // An atomic op is answered with byte count 4 like every other non-read,
+  // not with its operand size. A 4 KiB read encodes its byte count as zero,
+  // so bit 12 is dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [12:0] byte_count = mem_read ? read_bytes : atomic ? atomic_bytes : 13'd4;
+  wire [12:0] byte_count = mem_read ? read_bytes : 13'd4;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [6:0] lower_addr = mem_read ? {address[6:2], first_skip} : 7'd0;
 

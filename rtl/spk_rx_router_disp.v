@@ -148,6 +148,13 @@ module spk_rx_router_disp #(
   wire [       3:0] status_code = (cpl_status == `SPK_CPL_CRS) ? `SPK_EVT_UNX_CPL :
                                   status_ur ? `SPK_EVT_RX_UR : `SPK_EVT_RX_CA;
 
+  // MRdLk and the atomic ops are answered by the function whose BAR they hit
+  wire bar_routed = (raw_type == `SPK_TYPE_MEM_LOCK) || (raw_type == `SPK_TYPE_FETCH_ADD) ||
+      (raw_type == `SPK_TYPE_SWAP) || (raw_type == `SPK_TYPE_CAS);
+  wire [FUNC_W-1:0] unsup_func = bar_routed ? mem_func : {FUNC_W{1'b0}};
+  wire [      15:0] unsup_completer = (raw_type == `SPK_TYPE_CFG1) ? target_id :
+                                      {cfg_bus, {(8 - FUNC_W) {1'b0}}, unsup_func};
+
   // Disposition by kind
   // A poisoned TLP on a stream is logged only once its tag verifies, by the
   // receive stream engine, so the router logs nothing for it.
@@ -219,7 +226,8 @@ module spk_rx_router_disp #(
       end
       `SPK_KIND_UNSUP_NP: begin
         dest         = `SPK_DEST_NONPOSTED;
-        completer_id = (raw_type == `SPK_TYPE_CFG1) ? target_id : {cfg_bus, 8'd0};
+        func         = unsup_func;
+        completer_id = unsup_completer;
         disp         = `SPK_DISP_UR;
         log          = !(poisoned && pfx);
         code         = poisoned ? `SPK_EVT_POISON : `SPK_EVT_UR;

@@ -220,6 +220,7 @@ module spk_rx_router_in #(
       wire [       7:0] tag = hdr[`SPK_HDR_TAG];
       wire [       7:0] stream = hdr[`SPK_HDR_STREAM];
       wire [       9:0] length = hdr[`SPK_HDR_LEN];
+      wire [     127:0] raw = hdr[`SPK_HDR_RAW];
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign beat_cfg[g] = rxp_sop[g] && (kind == `SPK_KIND_CFGRD || kind == `SPK_KIND_CFGWR);
@@ -290,7 +291,10 @@ module spk_rx_router_in #(
       wire              mem_known = pf_hit[g] || (vf_near[g] && vf_fits[g]);
       assign busy_valid[g] = s1_sop[g] && ((is_mem && mem_known) || cfg_go[g] ||
                                            kind == `SPK_KIND_UNSUP_NP);
-      assign busy_func[g*FUNC_W+:FUNC_W] = is_mem ? mem_func :
+      wire              bar_routed = (raw[4:0] == `SPK_TYPE_MEM_LOCK) ||
+          (raw[4:0] == `SPK_TYPE_FETCH_ADD) || (raw[4:0] == `SPK_TYPE_SWAP) ||
+          (raw[4:0] == `SPK_TYPE_CAS);
+      assign busy_func[g*FUNC_W+:FUNC_W] = (is_mem || (bar_routed && mem_known)) ? mem_func :
           cfg_go[g] ? target_id[FUNC_W-1:0] : {FUNC_W{1'b0}};
     end
   endgenerate

@@ -164,9 +164,6 @@ def ur_completion(rec, completer_id):
         else:
             count = length * 4 - first_skip(fbe) - (3 - top_enable(lbe))
         lower = (rec["ADDR"] & 0x7C) | first_skip(fbe)
-    elif typ in (tlp.T_FETCH_ADD, tlp.T_SWAP, tlp.T_CAS):
-        count = length * 2 if typ == tlp.T_CAS else length * 4
-        lower = 0
     else:
         count, lower = 4, 0
     attr = rec["ATTR"]
@@ -190,6 +187,18 @@ def log_order(raw):
 # -----------------------------------------------------------------------------
 # Receive disposition
 # -----------------------------------------------------------------------------
+def bar_function(env, addr):
+    """Function by PF BAR0, then VF BAR0, the PF when neither, and whether
+    the address hits with memory space enabled."""
+    pf_hit = (addr >> 20) == (PF_BAR0 >> 20)
+    offset = (addr >> 16) - (VF_BAR0 >> 16)
+    index = offset if 0 <= offset < 256 else None
+    vf_hit = (index is not None and index < env.num_vfs and index + 1 < env.n
+              and env.vf_en and env.vf_mse)
+    fn = 0 if (pf_hit or not vf_hit) else index + 1
+    return fn, (pf_hit or vf_hit) and env.mem_en[fn]
+
+
 def route(env, entry, out):
     rec, eop_bad = entry["rec"], entry["eop_bad"]
     b = env.b
@@ -206,14 +215,7 @@ def route(env, entry, out):
     report = 0 if kind in (K["CPL"], K["CPLD"]) else 1
 
     if kind in (K["MRD"], K["MWR"]):
-        addr = rec["ADDR"]
-        pf_hit = (addr >> 20) == (PF_BAR0 >> 20)
-        offset = (addr >> 16) - (VF_BAR0 >> 16)
-        index = offset if 0 <= offset < 256 else None
-        vf_hit = (index is not None and index < env.num_vfs and index + 1 < env.n
-                  and env.vf_en and env.vf_mse)
-        fn = 0 if (pf_hit or not vf_hit) else index + 1
-        hit = (pf_hit or vf_hit) and env.mem_en[fn]
+        fn, hit = bar_function(env, rec["ADDR"])
         st = env.state[fn]
         on_stream = pfx and env.bound[fn] and stream == env.stream[fn]
         allowed = not env.fence[fn] and ((st == UNLOCKED and not pfx) or (st == RUN and on_stream))
@@ -289,6 +291,9 @@ def route(env, entry, out):
         disp = UR
         if raw_type == tlp.T_CFG1:
             completer = rec["CPLID"]
+        elif raw_type in (tlp.T_MEM_LOCK, tlp.T_FETCH_ADD, tlp.T_SWAP, tlp.T_CAS):
+            func = bar_function(env, rec["ADDR"])[0]
+            completer = (CFG_BUS << 8) | func
         if not (poisoned and pfx):
             event = EVT_POISON if poisoned else EVT_UR
     elif kind == K["CPL_LOCK"]:
@@ -405,7 +410,7 @@ def random_tlp(env, rng):
         code = 0x7F if rng.random() < 0.3 else rng.getrandbits(8)
         t = tlp.message(rng.choice([0, 2, 3, 4]), code, reqid, 1 if data else 0, data)
     elif pick < 0.97:
-        choice = rng.choice(["io", "fetch", "cas", "lock", "cpl_lock", "cfg1"])
+        choice = rng.choice(["io", "fetch", "cas", "lock", "cpl_lock", "cfg1", "bar", "bar"])
         if choice == "io":
             t = tlp.header(0, tlp.T_IO, 1, dw1=(0, 0, tag, 0xF), dw2=(0, 0, 0x10, 0))
         elif choice == "fetch":
@@ -416,6 +421,15 @@ def random_tlp(env, rng):
                            dw3=(0xC0, 0, 0x10, 0)) + [3] * 16
         elif choice == "lock":
             t = tlp.mem_request(False, PF_BAR0 + 0x40, 2, reqid, tag, lock=True)
+        elif choice == "bar" and rng.random() < 0.5:
+            t = tlp.mem_request(False, bar_address(env, rng), 1, reqid, tag, lock=True)
+        elif choice == "bar":
+            addr = bar_address(env, rng) & ~7
+            four = addr >= (1 << 32)
+            dw2, dw3 = ((tlp.be32(addr >> 32), tlp.be32(addr & 0xFFFFFFFC)) if four
+                        else (tlp.be32(addr), (0, 0, 0, 0)))
+            t = tlp.header(2 | int(four), tlp.T_SWAP, 2, dw1=(1, 2, tag, 0xF), dw2=dw2,
+                           dw3=dw3) + [4] * 8
         elif choice == "cpl_lock":
             fn = rng.randrange(env.n + 2)
             t = tlp.completion(0x0100, (CFG_BUS << 8) | fn, 1, 0, 8, 0, 2, lock=True)
