@@ -10,6 +10,14 @@ set clk_period 2083
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# Synthesis raises the setup uncertainty by syn_margin (ps), so that its
+# netlist keeps that much slack for placement. Layout reads constraints of
+# its own and is timed at the plain uncertainty.
+if {![info exists syn_margin]} {
+    set syn_margin 0
+}
+set_clock_uncertainty -setup [expr {50 + $syn_margin}] [get_clocks clk]
+
 # ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------
