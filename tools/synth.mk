@@ -13,8 +13,9 @@ FLOW_HOME       ?= /opt/orfs/flow
 # macros. Raise it only to look at the timing of a unit that is refused.
 SYN_MEMORY_BITS ?= 4096
 
-# Path ends with less slack than this are listed in ends.rpt, so the paths
-# short of the margin wanted for placement can be found.
+# Setup margin for placement in ps. Synthesis adds it to the setup
+# uncertainty of spk.sdc, so every slack it reports is this much short of
+# the slack at the plain constraint, and ends.rpt lists the ends below zero.
 SYN_MARGIN ?= 100
 
 # ----------------------------------------------------------------------------
@@ -69,11 +70,12 @@ syn_script = \
   "read_rtl -top $(1) -include $(RTL_DIR) -define SPK_MACROS $(2)" \
   "set_memory_limit $(SYN_MEMORY_BITS)" \
   "set_design_rules -same_polarity" \
+  "set syn_margin $(SYN_MARGIN)" \
   "read_sdc $(SYN_DIR)/spk.sdc" \
   "synthesize" \
   "report_results > $(3)/results.rpt" \
   "report_checks -path_count 5 > $(3)/paths.rpt" \
-  "report_checks -path_count 20000 -slack_max $(SYN_MARGIN) -format end > $(3)/ends.rpt" \
+  "report_checks -path_count 20000 -slack_max 0 -format end > $(3)/ends.rpt" \
   "report_estimate -path_count 4 > $(3)/estimate.rpt" \
   "report_memories > $(3)/memories.rpt" \
   "report_cell_usage > $(3)/cells.rpt" \
@@ -91,6 +93,7 @@ syn_estimate = \
 # $(1) top module, $(2) sources, $(3) output folder, $(4) time limit (s)
 syn_run = \
   rm -rf $(3) && mkdir -p $(3) && \
+  echo $(SYN_MARGIN) > $(3)/margin && \
   start=$$(date +%s) && \
   { timeout $(4) $(GATESYN) -e $(call syn_script,$(1),$(2),$(3)) > $(3)/synth.log 2>&1; \
     echo $$? > $(3)/status; } && \
