@@ -80,6 +80,11 @@ def read_estimate(folder):
     return read_int(folder, "estimate_slack"), read_int(folder, "aim_relaxed") > 0
 
 
+def read_margin(folder):
+    """Setup margin in ps that synthesis added to the clock uncertainty."""
+    return read_int(folder, "margin")
+
+
 def read_macros(folder):
     count = 0
     for line in read_text(folder, "cells.rpt").splitlines():
@@ -136,7 +141,8 @@ def main():
                         help="slack in ps below which --detail lists an endpoint")
     args = parser.parse_args()
 
-    head = (f"{'unit':<14} {'wns_ps':>8} {'est_ps':>7} {'tns_ps':>10} {'cells':>8} "
+    head = (f"{'unit':<14} {'slack_ps':>8} {'margin':>6} {'wns_ps':>8} {'est_ps':>7} "
+            f"{'tns_ps':>10} {'cells':>8} "
             f"{'regs':>6} {'macros':>6} {'area_um2':>10} {'time_s':>6}  worst path")
     print(head)
     failed = 0
@@ -153,6 +159,7 @@ def main():
             results = read_results(folder)
             start, end = read_worst_path(folder)
             estimate, relaxed = read_estimate(folder)
+            margin = read_margin(folder)
             macros = read_macros(folder)
             if args.detail and results["wns"] < args.margin:
                 details.append((unit, read_ends(folder, args.margin)))
@@ -161,7 +168,8 @@ def main():
             print(f"{unit:<14} UNREADABLE: {error}")
             continue
         mark = " (aim relaxed)" if relaxed else ""
-        print(f"{unit:<14} {results['wns']:>8.0f} {estimate:>7d} {results['tns']:>10.0f} "
+        print(f"{unit:<14} {estimate + margin:>+8d} {margin:>6d} {results['wns']:>8.0f} "
+              f"{estimate:>7d} {results['tns']:>10.0f} "
               f"{results['cells']:>8d} {results['registers']:>6d} {macros:>6d} "
               f"{results['area']:>10.0f} {run_time:>6d}  {start} -> {end}{mark}")
 
@@ -170,7 +178,9 @@ def main():
         for name, (worst, count, starts) in sorted(groups.items(), key=lambda g: g[1][0]):
             print(f"  {worst:>8.0f} ps  {count:>3d} bits  {name}  from {', '.join(sorted(starts))}")
 
-    print("\nwns and tns: ideal clocks, before repair; est: estimate of the layout")
+    print("\nslack: estimate of the layout at the plain constraint (est plus margin)")
+    print("wns, tns and est: against the clock shortened by the margin")
+    print("wns and tns: ideal clocks, before repair; est: estimate of the layout")
     if failed:
         print(f"{failed} unit(s) failed or could not be read", file=sys.stderr)
         return 1
