@@ -131,33 +131,34 @@ unless the small build is named.
 | Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
 
 The synthesis figures below are the worst setup slack of the layout estimate
-at 2,083 ps and the slow corner, from `make synth-<unit>` and
-`make synth-top`. The target is a margin of 100 ps for placement. Each unit
-was synthesized on its own RTL as it stood after its last change, except
-spk_key_store, spk_rx_parser, spk_dma, spk_apb and spk_doe, whose figures
-predate the changes of this release (the two completion buffer writes and
-the staged release row of spk_dma, the hold port of spk_key_store). spk_top
-was synthesized once on an intermediate RTL that held the MSI-X and GCM
-changes but not the receive, transmit, key store and DMA changes, and is not
-a figure of this release's RTL. Figures of repeated runs differ by tens of
-picoseconds.
+at 2,083 ps and the slow corner, from `make synth-<unit>` and `make
+synth-top`. The target is a margin of 100 ps for placement. Synthesis is
+constrained with that margin: it raises the setup uncertainty of 50 ps by
+`SYN_MARGIN` (100 ps), so it builds for a clock 100 ps shorter, while the
+clock period and the layout constraints stay as they are. Each figure is
+given at the plain constraint (the reported slack plus the margin), so a
+design at +100 ps or more met the shortened clock. Synthesis trades spare
+time for area, so most figures sit just above +100 ps. Every unit meets the
+target, and spk_top misses it by 22 ps. Every design was synthesized on this
+release's RTL, the top on the large build. Figures of repeated runs differ
+by tens of picoseconds.
 
-| Design | Estimate (ps) | Cells | Worst path |
-|---|---|---|---|
-| spk_gcm | +99 | 706,632 | GHASH schedule line to the GHASH sum |
-| spk_key_store | +117 | 55,093 | key load round (before this release) |
-| spk_rx_parser | +133 | 9,469 | header check (before this release) |
-| spk_rx_router | +293 | 17,874 | interface state to the completion queue hold register |
-| spk_rx_stream | +2 | 67,998 | beat decode open tag capture |
-| spk_tx_stream | +49 | 100,373 | packer |
-| spk_dma | +21 | 78,618 | completion tag to the lower address table (before this release) |
-| spk_mmio | +192 | 25,019 | fence to the completion assembly |
-| spk_cfg | +10 | 15,470 | write data to the filter decision, port to port |
-| spk_tdi | +397 | 10,645 | active flag to the fence |
-| spk_apb | +804 | 2,321 | address decode (before this release) |
-| spk_msix_err | +51 | 93,207 | VF count through the pending take to the message push |
-| spk_doe | +1,075 | 944 | mailbox address (before this release) |
-| spk_top, large build, intermediate RTL | -22 | 1,827,319 | transmit output FIFO bypass to `m_tx_data` |
+| Design | Slack at 2,083 ps (ps) | Cells | Macros | Worst path |
+|---|---|---|---|---|
+| spk_gcm | +178 | 727,578 | 46 | GHASH schedule line to the GHASH sum |
+| spk_key_store | +124 | 58,538 | 92 | key load power register to the wide register |
+| spk_rx_parser | +128 | 9,452 | 0 | active flag to the error header register |
+| spk_rx_router | +198 | 17,879 | 0 | router ready input to the input quiet register |
+| spk_rx_stream | +104 | 67,887 | 34 | skid valid flag to the open tag of the beat decode |
+| spk_tx_stream | +103 | 100,501 | 26 | completion header FIFO bypass to the arbiter's used register |
+| spk_dma | +119 | 90,130 | 16 | completion tag input to the release R count |
+| spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory |
+| spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port |
+| spk_tdi | +336 | 10,660 | 0 | active flags to the fence register |
+| spk_apb | +804 | 2,321 | 0 | APB address to the key data register |
+| spk_msix_err | +111 | 94,392 | 12 | AER event kind to the AER log |
+| spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable |
+| spk_top, large build | +78 | 1,882,414 | 281 | receive GCM issue index to the issued key stream register (timing of the whole across the separately built modules) |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
