@@ -13,6 +13,8 @@ cover
 timeout 900
 vcd off
 prove: mode prove
+# Induction of length 3 closes with the invariants of the harness.
+prove: depth 3
 bmc: mode bmc
 cover: mode cover
 cover: depth 30
@@ -22,13 +24,14 @@ cover: depth 30
 bmc: depth 15
 
 [engines]
-prove: abc pdr
-# The SMT engine stalled early on this property.
+# k-induction closes in about a fifth of the time that abc pdr takes here.
+prove: smtbmc bitwuzla
+# The SMT engine stalled early on the bounded run of this property.
 bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D SPK_PROOF -D SPK_TX_PROPERTY=spk_prove_counter_once -I rtl --top spk_prove_tx_env spk_prove_tx_env.sv spk_prove_counter_once.sv spk_gcm_free.sv spk_ram_sp_free.v rtl/spk_tx_stream.v rtl/spk_tx_arbiter.v rtl/spk_tx_fifo.v rtl/spk_tx_np_queue.v rtl/spk_tx_output.v rtl/spk_tx_packer.v rtl/spk_tx_queue.v rtl/spk_tx_queues.v rtl/spk_tx_stage.v rtl/spk_ram_1r1w.v
+read_slang -D SPK_PROOF -D SPK_TX_PROPERTY=spk_prove_counter_once -D SPK_COUNTER_ONCE_INVARIANTS -I rtl --top spk_prove_tx_env spk_prove_tx_env.sv spk_prove_counter_once.sv spk_gcm_free.sv spk_ram_sp_free.v rtl/spk_tx_stream.v rtl/spk_tx_arbiter.v rtl/spk_tx_fifo.v rtl/spk_tx_np_queue.v rtl/spk_tx_output.v rtl/spk_tx_packer.v rtl/spk_tx_queue.v rtl/spk_tx_queues.v rtl/spk_tx_stage.v rtl/spk_ram_1r1w.v
 prep -top spk_prove_tx_env
 bmc: flatten
 bmc: memory_map
@@ -50,6 +53,7 @@ prove: opt_clean
 rtl/spk_defs.vh rtl/spk_defs.vh
 spk_prove_tx_env.sv formal/spk_prove_tx_env.sv
 spk_prove_counter_once.sv formal/spk_prove_counter_once.sv
+spk_prove_counter_once_inv.svh formal/spk_prove_counter_once_inv.svh
 spk_gcm_free.sv formal/spk_gcm_free.sv
 spk_ram_sp_free.v formal/spk_ram_sp_free.v
 rtl/spk_tx_stream.v rtl/spk_tx_stream.v

@@ -381,6 +381,10 @@ module spk_prove_tx_env #(
       .watch_ctr       (watch_ctr)
   );
 
+`ifdef SPK_COUNTER_ONCE_INVARIANTS
+`include "spk_prove_counter_once_inv.svh"
+`endif
+
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused = ^{m_tx_eop, m_tx_eop_ptr, dma_p_tx_data_ready, cfg_cpl_tx_data_ready, mmio_cpl_tx_data_ready};
   /* verilator lint_on UNUSEDSIGNAL */
