@@ -281,4 +281,46 @@ module spk_prove_tag_retire #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Strengthening invariants
+  // --------------------------------------------------------------------------
+  // These hold in every reachable state and make the property inductive. A
+  // queued MRd keeps its tag out of the free and retiring picks, because its
+  // tag is not yet marked sent, and only a sent tag can retire.
+  localparam [1:0] TAG_FREE = 2'd0;
+
+  wire             free_valid = u_dma.u_tags.u_pick.free_valid_reg;
+  wire [TAG_W-1:0] free_tag = u_dma.u_tags.u_pick.free_tag_reg;
+  wire [      1:0] np_count = u_dma.u_rd_req.np_count_reg;
+  wire             np_read = u_dma.u_rd_req.np_rd_reg;
+  wire             np_write = u_dma.u_rd_req.np_wr_reg;
+  wire [TAG_W-1:0] np_head_tag = u_dma.u_rd_req.np_hdr_reg[np_read][48+:TAG_W];
+  wire [TAG_W-1:0] np_next_tag = u_dma.u_rd_req.np_hdr_reg[!np_read][48+:TAG_W];
+  integer          i;
+
+  always @* begin
+    if (!rst && !init_reg) begin
+      for (i = 0; i < TAG_N; i = i + 1) begin
+        assert (live_reg[i] == (u_dma.u_tags.state_reg[i] != TAG_FREE));
+      end
+
+      // picks
+      if (free_valid) assert (u_dma.u_tags.state_reg[free_tag] == TAG_FREE);
+      if (retire) assert (u_dma.u_tags.sent_reg[retire_tag]);
+
+      // queued MRds
+      assert (np_count <= 2'd2);
+      assert (np_write == (np_read ^ np_count[0]));
+      if (np_count != 2'd0) begin
+        assert (live_reg[np_head_tag]);
+        assert (!u_dma.u_tags.sent_reg[np_head_tag]);
+      end
+      if (np_count == 2'd2) begin
+        assert (live_reg[np_next_tag]);
+        assert (!u_dma.u_tags.sent_reg[np_next_tag]);
+        assert (np_next_tag != np_head_tag);
+      end
+    end
+  end
+
 endmodule
