@@ -12,17 +12,19 @@ FORMAL_JOBS ?= $(if $(TEST_JOBS),$(TEST_JOBS),1)
 # ----------------------------------------------------------------------------
 # Proofs and the task each one runs
 # ----------------------------------------------------------------------------
-# A prove task is decided by induction (abc pdr). A bmc task is a bounded
-# proof, and its depth is set in the .sby file. Induction on tag-retire ran
-# past its time limit, also with the link reset tied low, so its bounded task
-# runs, with a free link reset.
+# A prove task is decided by induction, with abc pdr or with k-induction in
+# smtbmc as its .sby file sets. A bmc task is a bounded proof, and its depth
+# is set in the .sby file. counter-once and tag-retire close by induction
+# once their harnesses assert the invariants of the counter table and of the
+# tag table. Their bounded tasks are left out, because the induction covers
+# every depth, and are kept in the .sby files to replay a real trace.
 FORMAL_PROOFS := locked-field bound-encrypted tag-fail counter-once tag-retire
 
 FORMAL_TASK_locked-field    := prove
 FORMAL_TASK_bound-encrypted := bmc
 FORMAL_TASK_tag-fail        := bmc
-FORMAL_TASK_counter-once    := bmc
-FORMAL_TASK_tag-retire      := bmc
+FORMAL_TASK_counter-once    := prove
+FORMAL_TASK_tag-retire      := prove
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
