@@ -432,20 +432,30 @@ functions, two streams and a shortened counter. Each is also written as a
 concurrent assertion in the unit checkers, so it is checked in every
 simulation run as well.
 
-==========================  =====================================================================
-Target                      Property
-==========================  =====================================================================
-formal-locked-field         A locked field never changes while its interface is CONFIG_LOCKED or
-                            RUN
-formal-bound-encrypted      No TLP of a bound function leaves unencrypted
-formal-tag-fail             No byte of a TLP that failed its tag reaches AXI
-formal-counter-once         No key and counter pair transmits twice
-formal-tag-retire           Every read tag retires exactly once
-==========================  =====================================================================
+==========================  ===========  ======================================================
+Target                      Task         Property
+==========================  ===========  ======================================================
+formal-locked-field         induction    A locked field never changes while its interface is
+                                         CONFIG_LOCKED or RUN
+formal-bound-encrypted      depth 18     No TLP of a bound function leaves unencrypted
+formal-tag-fail             depth 12     No byte of a TLP that failed its tag reaches AXI
+formal-counter-once         induction    No key and counter pair transmits twice
+formal-tag-retire           induction    Every read tag retires exactly once
+==========================  ===========  ======================================================
 
 A proof passes only when its task ends in PASS. A bounded proof states its
-depth in its script, and a failed, undecided or timed-out proof fails
-``make formal``.
+depth in its script and holds only up to that depth. A failed, undecided or
+timed-out proof fails ``make formal``.
+
+The counter-once and tag-retire harnesses assert invariants over internal
+state that make their properties inductive. For counter-once these are that
+the counter read for the staged TLP equals the table entry of its key, and
+that once the watched pair is taken every later counter of that key is above
+it until the key runs out of counters. For tag-retire these are that a tag is
+live exactly while its table state is not free, that the free pick holds a
+free tag, that a retiring tag has sent its MRd, and that the queued MRds hold
+distinct live tags that are not yet sent. Each invariant is proved together
+with the property.
 
 7 Mutants
 =========
