@@ -338,7 +338,7 @@ The proofs of ``make formal`` found the faults below.
      - None in the design. The property counted a TLP whose counter was
        assigned under the previous key load, and that left after the reload,
        as a repeat. It now takes each pair where its counter is assigned.
-     - ``make formal-counter-once`` (bounded to depth 18), ``make test-tx_stream``
+     - ``make formal-counter-once`` (proved by induction), ``make test-tx_stream``
        (exhaust_b2b).
 
 5 Synthesis and timing review
