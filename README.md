@@ -180,7 +180,7 @@ release, so `make pnr` fails.
 
 | Layout | Cells (repair buffers) | Macros | Area (µm², utilisation) | Routed, DRC | WC setup / hold (ps) | BC setup / hold (ps) | Equivalence | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| spk_key_store, large build, before the key load S-box split | 98,136 (36,990) | 92 | 43,758 (32.9%) | yes, 0 | +250.0 / +10.7 | +777.1 / +8.0 | equal | `make pnr-key_store` |
+| spk_key_store, large build | 128,909 (65,341) | 92 | 46,279 (34.6%) | yes, 0 | +34.3 / +54.7 | +505.0 / +4.8 | equal | `make pnr-key_store` |
 | spk_gcm, small build, transmit | 677,746 (137,970) | 46 | 81,074 (55.5%) | yes, 0 | +191.6 / +23.7 | +616.2 / +17.0 | equal, unit by unit | `make pnr-gcm` |
 | spk_gcm, small build, receive | 687,165 (147,015) | 46 | 81,426 (55.7%) | yes, 0 | +164.7 / +21.0 | +610.4 / +9.4 | equal, unit by unit | `make pnr-gcm_rx` |
 | spk_key_store, small build | not laid out | | | | | | | `make pnr-key_store_small` |
