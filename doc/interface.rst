@@ -1560,6 +1560,17 @@ served only when the credits of its head TLP are available (section 2.5), so
 a head that waits for credits blocks its own queue. Up to two TLPs leave per
 beat in the large build.
 
+TLPs are packed into beats in the order in which the stream stage passes them
+on. The stage's descriptor queue has two banks that take alternate TLPs, so
+the packer sees the next two TLPs at once, and a TLP that starts and ends in
+segment 0 can be followed by the next one in segment 1 of the same beat. The
+packer reads at most one payload row per beat. The TLP in segment 1 therefore
+starts in that beat only if it has no payload or the TLP ending in segment 0
+reads no row in that beat, so two TLPs that both carry payload in their first
+beat (a 1 DW MWr and a CplD, for example) leave in consecutive beats. A beat
+holds at most one tag, so a stream TLP whose tag would start in segment 1
+does not follow a stream TLP that ends in segment 0.
+
 Each queue takes its sources in turn. The posted queue has two sources (DMA
 writes and the MSI-X unit) and the completion queue has four (configuration,
 router, MMIO and MSI-X completions). A source that offers a TLP is taken
