@@ -16,6 +16,9 @@ module spk_tx_packer #(
     input  wire                        desc_valid,
     output wire                        desc_ready,
     input  wire [          DESC_W-1:0] desc_data,
+    input  wire                        desc_next_valid,
+    output wire                        desc_next_ready,
+    input  wire [          DESC_W-1:0] desc_next_data,
     // payload rows
     input  wire                        p_row_valid,
     output wire                        p_row_ready,
@@ -74,12 +77,14 @@ module spk_tx_packer #(
   reg [DATA_W-1:0] carry_reg;
   reg [CREDIT_W-1:0] credit_reg;
 
-  // A continues or starts at DW 0; B may start at DW 8 behind it.
+  // A continues or starts at DW 0; B may start at DW 8 behind it, and is the
+  // descriptor after A when A starts in this beat.
   wire [DESC_W-1:0] a_desc = cur_valid_reg ? cur_desc_reg : desc_data;
   wire a_active = cur_valid_reg || desc_valid;
   wire [3:0] a_beat = cur_valid_reg ? cur_beat_reg : 4'd0;
   wire a_half = cur_valid_reg ? cur_half_reg : 1'b0;
-  wire [DESC_W-1:0] b_desc = desc_data;
+  wire [DESC_W-1:0] b_desc = cur_valid_reg ? desc_data : desc_next_data;
+  wire b_valid = cur_valid_reg ? desc_valid : desc_next_valid;
 
   // --------------------------------------------------------------------------
   // Per-TLP geometry
@@ -122,14 +127,13 @@ module spk_tx_packer #(
   wire beat_load = !beat_valid_reg || gcm_beat_ready;
   wire credit_ok = (credit_reg != {CREDIT_W{1'b0}});
 
-  // A second TLP starts at DW 8 only when the first ends in segment 0 and
-  // takes no row in this beat, so at most one row is read per beat.
+  // A second TLP starts at DW 8 when the first ends in segment 0. Only one
+  // row is read per beat, so one of the two must carry no payload row here.
   // Only one tag may be placed per beat, so a stream TLP whose tag starts in
   // this beat does not follow a stream TLP ending here.
   wire b_tag_here = b_stream && (b_pend < 8'd8);
-  wire b_start = (SEG_N > 1) && cur_valid_reg && a_finish && !a_end_pos[LOG_NDW-1] &&
-                 desc_valid && !a_pop && ((b_len == 7'd0) || b_row_valid) &&
-                 !(a_stream && b_tag_here);
+  wire b_start = (SEG_N > 1) && a_active && a_finish && !a_end_pos[LOG_NDW-1] && b_valid &&
+                 ((b_len == 7'd0) || (!a_pop && b_row_valid)) && !(a_stream && b_tag_here);
   wire b_pop = b_start && (b_len != 7'd0);
 
   wire advance = beat_load && credit_ok && a_active && (!a_pop || a_row_valid);
@@ -138,9 +142,10 @@ module spk_tx_packer #(
   wire pop_cpl = advance && ((a_pop && a_cpl) || (b_pop && b_cpl));
   wire pop_p = advance && ((a_pop && !a_cpl) || (b_pop && !b_cpl));
 
-  assign p_row_ready   = pop_p;
-  assign cpl_row_ready = pop_cpl;
-  assign desc_ready    = advance && (!cur_valid_reg || b_go);
+  assign p_row_ready     = pop_p;
+  assign cpl_row_ready   = pop_cpl;
+  assign desc_ready      = advance && (!cur_valid_reg || b_go);
+  assign desc_next_ready = advance && !cur_valid_reg && b_go;
 
   // --------------------------------------------------------------------------
   // Payload rotation
