@@ -554,6 +554,16 @@ module spk_top_cover #(
                                   || same_function(rx_tlp[1], rx_tlp[0])));
       c_rx_keyset_switch_beat : cover property (@(posedge clk) disable iff (rst) rx_keyset_switch);
       c_tx_two_starts : cover property (@(posedge clk) disable iff (rst) tx_beat && &m_tx_sop);
+
+      // Count of beats with two starts, printed at the end with +tx_two_starts_count
+      int tx_two_starts_seen = 0;
+      always @(posedge clk) begin
+        if (!rst && tx_beat && &m_tx_sop) tx_two_starts_seen <= tx_two_starts_seen + 1;
+      end
+      final begin
+        if ($test$plusargs("tx_two_starts_count"))
+          $display("c_tx_two_starts: %0d beats", tx_two_starts_seen);
+      end
       c_tx_end_and_start :
       cover property (@(posedge clk) disable iff (rst)
                       tx_beat && m_tx_eop[0] && m_tx_sop[1] && !m_tx_sop[0]);
