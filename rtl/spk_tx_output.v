@@ -252,10 +252,15 @@ module spk_tx_output #(
         rep_value = hseg[S_TAG+:TAG_W];
       end
     end
-    // Only the stream TLP that ends in the beat has its tag here, and one
-    // that starts in segment 0 cannot follow an open TLP.
-    owner_discard = head_side[S_SOP] ? discard[0] : open_discard_reg;
+    // The tag DWs of a beat belong to one stream TLP, but a short one that
+    // starts in segment 1 beside the end of a clear TLP has part of its tag
+    // in that beat and the rest in the next. Each segment therefore takes the
+    // decision of the TLP that owns it.
+    owner_discard = open_discard_reg;
     for (p = 0; p < NDW; p = p + 1) begin
+      if ((p % 8 == 0) && head_side[(p/8)*SEG_SIDE_W+S_SOP]) begin
+        owner_discard = discard[p/8];
+      end
       if (head_tag_here[p] && owner_discard) begin
         tx_data[32*p+:32] = tx_data[32*p+:32] ^ head_h[32*head_tag_index[2*p+:2]+:32];
       end
