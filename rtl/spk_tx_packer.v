@@ -6,7 +6,7 @@ module spk_tx_packer #(
     parameter SEG_N     = 2,
     parameter FUNC_W    = 6,
     parameter TAG_W     = 7,
-    parameter DESC_W    = 237 + FUNC_W + TAG_W,
+    parameter DESC_W    = 264 + FUNC_W + TAG_W,
     parameter OUT_DEPTH = 32,
     parameter SIDE_W    = SEG_N * (10 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1
 ) (
@@ -53,7 +53,6 @@ module spk_tx_packer #(
   // descriptor fields
   localparam D_STREAM = 0;
   localparam D_CLASS = 1;
-  localparam D_H4 = 3;
   localparam D_LEN = 4;
   localparam D_HDR = 11;
   localparam D_PDW0 = 139;
@@ -63,6 +62,13 @@ module spk_tx_packer #(
   localparam D_TREP = 235 + FUNC_W;
   localparam D_TAG = 236 + FUNC_W;
   localparam D_BOUND = 236 + FUNC_W + TAG_W;
+  localparam D_POFF = 237 + FUNC_W + TAG_W;
+  localparam D_PEND = D_POFF + 4;
+  localparam D_LAST = D_POFF + 12;
+  localparam D_ONE = D_POFF + 20;
+  localparam D_FITS = D_POFF + 21;
+  localparam D_TAG8 = D_POFF + 22;
+  localparam D_ROWS = D_POFF + 23;
 
   integer p;
   integer s;
@@ -74,6 +80,8 @@ module spk_tx_packer #(
   reg [DESC_W-1:0] cur_desc_reg;
   reg [3:0] cur_beat_reg;
   reg cur_half_reg;
+  reg [3:0] cur_last_beat_reg;
+  reg [LOG_NDW-1:0] cur_end_pos_reg;
   reg [DATA_W-1:0] carry_reg;
   reg [CREDIT_W-1:0] credit_reg;
 
@@ -89,22 +97,18 @@ module spk_tx_packer #(
   // --------------------------------------------------------------------------
   // Per-TLP geometry
   // --------------------------------------------------------------------------
+  // The layout comes with the descriptor. A TLP that starts in this beat
+  // starts at DW 0 and takes its end from there, and a continuing one keeps
+  // its end in registers.
   wire a_stream = a_desc[D_STREAM];
-  wire [6:0] a_len = a_desc[D_LEN+:7];
-  wire [3:0] a_poff = (a_stream ? 4'd3 : 4'd0) + (a_desc[D_H4] ? 4'd4 : 4'd3);
-  wire [7:0] a_pend = {4'd0, a_poff} + {1'b0, a_len};
-  wire [7:0] a_total = a_pend + (a_stream ? 8'd4 : 8'd0);
+  wire [3:0] a_poff = a_desc[D_POFF+:4];
+  wire [7:0] a_pend = a_desc[D_PEND+:8];
+  wire [7:0] a_last = a_desc[D_LAST+:8];
   wire [4:0] a_start = a_half ? 5'd8 : 5'd0;
   wire [4:0] a_rot = a_start + {1'b0, a_poff};
-  wire [7:0] a_rows_wide = ({1'b0, a_len} + NDW[7:0] - 8'd1) >> LOG_NDW;
-  // The top bit is only needed in the large build.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [7:0] a_last_pos = {3'd0, a_start} + a_total - 8'd1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0] a_last_beat = a_last_pos[LOG_NDW+3:LOG_NDW];
-  wire [LOG_NDW-1:0] a_end_pos = a_last_pos[LOG_NDW-1:0];
-  wire a_finish = (a_beat == a_last_beat);
-  wire a_pop = a_active && ({4'd0, a_beat} < a_rows_wide);
+  wire a_finish = cur_valid_reg ? (cur_beat_reg == cur_last_beat_reg) : desc_data[D_ONE];
+  wire [LOG_NDW-1:0] a_end_pos = cur_valid_reg ? cur_end_pos_reg : desc_data[D_LAST+:LOG_NDW];
+  wire a_pop = a_active && (a_beat < a_desc[D_ROWS+:4]);
   wire a_cpl = (a_desc[D_CLASS+:2] == CLASS_CPL);
   wire a_row_valid = a_cpl ? cpl_row_valid : p_row_valid;
   wire [9:0] a_beat_base = {6'd0, a_beat} << LOG_NDW;
@@ -112,13 +116,17 @@ module spk_tx_packer #(
 
   wire b_stream = b_desc[D_STREAM];
   wire [6:0] b_len = b_desc[D_LEN+:7];
-  wire [3:0] b_poff = (b_stream ? 4'd3 : 4'd0) + (b_desc[D_H4] ? 4'd4 : 4'd3);
-  wire [7:0] b_pend = {4'd0, b_poff} + {1'b0, b_len};
-  wire [7:0] b_total = b_pend + (b_stream ? 8'd4 : 8'd0);
+  wire [3:0] b_poff = b_desc[D_POFF+:4];
+  wire [7:0] b_pend = b_desc[D_PEND+:8];
+  wire [7:0] b_last = b_desc[D_LAST+:8];
   wire [4:0] b_rot = 5'd8 + {1'b0, b_poff};
   wire b_cpl = (b_desc[D_CLASS+:2] == CLASS_CPL);
   wire b_row_valid = b_cpl ? cpl_row_valid : p_row_valid;
-  wire b_finish = (b_total <= 8'd8);
+  wire b_finish = b_desc[D_FITS];
+  // The top bit is only needed in the large build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] b_last_pos = b_last + 8'd8;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Beat control
@@ -131,7 +139,7 @@ module spk_tx_packer #(
   // row is read per beat, so one of the two must carry no payload row here.
   // Only one tag may be placed per beat, so a stream TLP whose tag starts in
   // this beat does not follow a stream TLP ending here.
-  wire b_tag_here = b_stream && (b_pend < 8'd8);
+  wire b_tag_here = b_desc[D_TAG8];
   wire b_start = (SEG_N > 1) && a_active && a_finish && !a_end_pos[LOG_NDW-1] && b_valid &&
                  ((b_len == 7'd0) || (!a_pop && b_row_valid)) && !(a_stream && b_tag_here);
   wire b_pop = b_start && (b_len != 7'd0);
@@ -187,7 +195,7 @@ module spk_tx_packer #(
     for (p = 0; p < NDW; p = p + 1) begin
       ta = a_base + p[9:0];
       tb = $signed(p[9:0]) - 10'sd8;
-      if (a_active && (ta >= 0) && (ta < $signed({2'b00, a_total}))) begin
+      if (a_active && (ta >= 0) && (ta <= $signed({2'b00, a_last}))) begin
         if (ta < $signed({6'd0, a_poff})) begin
           data[32*p+:32]   = a_head[32*ta[2:0]+:32];
           aad_mask[4*p+:4] = {4{a_stream && (ta >= 2)}};
@@ -198,7 +206,7 @@ module spk_tx_packer #(
           tag_here[p] = 1'b1;
           tag_index[2*p+:2] = ta[1:0] - a_pend[1:0];
         end
-      end else if (b_start && (tb >= 0) && (tb < $signed({2'b00, b_total}))) begin
+      end else if (b_start && (tb >= 0) && (tb <= $signed({2'b00, b_last}))) begin
         if (tb < $signed({6'd0, b_poff})) begin
           data[32*p+:32]   = b_head[32*tb[2:0]+:32];
           aad_mask[4*p+:4] = {4{b_stream && (tb >= 2)}};
@@ -252,7 +260,7 @@ module spk_tx_packer #(
         seg_start_desc = b_desc;
         if (b_finish) begin
           seg_eop      = 1'b1;
-          seg_ptr      = b_total[2:0] - 3'd1;
+          seg_ptr      = b_last[2:0];
           seg_end_func = b_desc[D_FUNC+:FUNC_W];
         end
       end
@@ -294,6 +302,8 @@ module spk_tx_packer #(
       cur_valid_reg  <= 1'b0;
       cur_beat_reg   <= 4'd0;
       cur_half_reg   <= 1'b0;
+      cur_last_beat_reg <= 4'd0;
+      cur_end_pos_reg <= {LOG_NDW{1'b0}};
       beat_valid_reg <= 1'b0;
       credit_reg     <= OUT_DEPTH[CREDIT_W-1:0];
     end else begin
@@ -307,10 +317,16 @@ module spk_tx_packer #(
           cur_valid_reg <= 1'b1;
           cur_beat_reg  <= a_beat + 4'd1;
           cur_half_reg  <= a_half;
+          if (!cur_valid_reg) begin
+            cur_last_beat_reg <= a_last[LOG_NDW+3:LOG_NDW];
+            cur_end_pos_reg   <= a_last[LOG_NDW-1:0];
+          end
         end else if (b_go && !b_finish) begin
-          cur_valid_reg <= 1'b1;
-          cur_beat_reg  <= 4'd1;
-          cur_half_reg  <= 1'b1;
+          cur_valid_reg     <= 1'b1;
+          cur_beat_reg      <= 4'd1;
+          cur_half_reg      <= 1'b1;
+          cur_last_beat_reg <= b_last_pos[LOG_NDW+3:LOG_NDW];
+          cur_end_pos_reg   <= b_last_pos[LOG_NDW-1:0];
         end else begin
           cur_valid_reg <= 1'b0;
         end

@@ -12,7 +12,7 @@ module spk_tx_stage #(
     parameter KEY_W    = `SPK_KEY_W(`SPK_STREAM_W),
     parameter TAG_W    = `SPK_TAG_W,
     parameter CTR_W    = `SPK_CTR_W,
-    parameter DESC_W   = 237 + FUNC_W + TAG_W
+    parameter DESC_W   = 264 + FUNC_W + TAG_W
 ) (
     input  wire                       clk,
     input  wire                       rst,
@@ -386,13 +386,42 @@ module spk_tx_stage #(
     `SPK_TYPE_CPL
   };
 
+  // --------------------------------------------------------------------------
+  // Beat layout for the packer
+  // --------------------------------------------------------------------------
+  // The packer's beat decision has no time for adders, so the layout of each
+  // TLP is worked out here for its clear and stream forms from the stage
+  // registers, and the action only selects one.
+  function automatic [22:0] layout;
+    input       stream;
+    input       h4;
+    input [6:0] len;
+    reg   [3:0] poff;
+    reg   [7:0] pend;
+    reg   [7:0] last;
+    begin
+      poff   = (stream ? 4'd3 : 4'd0) + (h4 ? 4'd4 : 4'd3);
+      pend   = {4'd0, poff} + {1'b0, len};
+      last   = pend + (stream ? 8'd3 : 8'hFF);
+      layout = {stream && (pend < 8'd8), last < 8'd8, last < 8'(DATA_W / 32), last, pend, poff};
+    end
+  endfunction
+
+  wire [22:0] clear_layout = layout(1'b0, b_h4_reg, b_len_reg);
+  wire [22:0] stream_layout = layout(1'b1, b_h4_reg, b_len_reg);
+  localparam [22:0] CA_LAYOUT = {1'b0, 1'b1, 1'b1, 8'd2, 8'd3, 4'd3};
+
   wire to_stream = (action == ACT_STREAM);
+  wire [22:0] out_layout = to_stream ? stream_layout : ((action == ACT_CA) ? CA_LAYOUT : clear_layout);
+  wire [3:0] out_rows = (action == ACT_CA) ? 4'd0 : rows;
   wire [127:0] out_hdr = (action == ACT_CA) ? ca_hdr : b_hdr_reg;
   wire [6:0] out_len = (action == ACT_CA) ? 7'd0 : b_len_reg;
   wire out_h4 = (action == ACT_CA) ? 1'b0 : b_h4_reg;
 
   assign desc_valid = b_live && sends && cmd_ok && ((action != ACT_STREAM) || commit);
   assign desc_data = {
+    out_rows,
+    out_layout,
     b_bound_reg,
     b_hdr_reg[48+:TAG_W],
     to_stream && is_mrd,

@@ -161,7 +161,7 @@ module spk_tx_stream #(
 );
 
   localparam SEQ_W = 16;
-  localparam DESC_W = 237 + FUNC_W + TAG_W;
+  localparam DESC_W = 264 + FUNC_W + TAG_W;
   localparam DESC_DEPTH = 8;
   localparam BANK_DEPTH = DESC_DEPTH / 2;
   localparam SIDE_W = SEG_N * (10 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1;
