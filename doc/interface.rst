@@ -205,7 +205,9 @@ with ``eop``. A segment holds at most one start and one end. A TLP that ends
 in segment 0 may be followed by a TLP that starts in segment 1 of the same
 beat. The DWs after the end of a TLP up to the next segment boundary are
 unused and their content is ignored. A beat between the start and the end of
-a TLP carries that TLP in every DW.
+a TLP carries that TLP in every DW. On ``m_tx`` a segment outside every TLP
+can also come before a TLP that starts in segment 1 (section 9.4), and its
+content is ignored as well.
 
 A beat is transferred in a cycle in which valid and ready are both high.
 While valid is high and ready is low, the source holds the beat and its
@@ -1032,12 +1034,14 @@ the fence is set no later than 4 cycles after the cycle in which the write's
 last beat is accepted at ``s_rx``. This holds for a reset of a function in
 CONFIG_UNLOCKED as well, because its fence is raised by the write filter and
 not when the write is applied. The
-transmitter reads the fence for each stream request in the first cycle its
-first beat is offered at ``m_tx``, and keeps that decision while the beat is
-held. A request offered after the fence is up leaves as a discard TLP, so no
-new request of the function is first offered at ``m_tx`` from 8 cycles after
-that cycle on. A request already offered before then may still be taken later
-while ``m_tx_ready`` is low, because a held beat never changes.
+transmitter reads the fence for each request in the first cycle its first
+beat reaches the head of the output queue, which is the cycle it is first
+offered at ``m_tx`` unless it is dropped, and keeps that decision while the
+beat is held. A stream request found fenced leaves as a discard TLP, and a
+clear request found fenced is dropped there (section 9.4), so no new request
+of the function is first offered at ``m_tx`` from 8 cycles after that cycle
+on. A request already offered before then may still be taken later while
+``m_tx_ready`` is low, because a held beat never changes.
 Likewise, a W beat held at ``m_mmio`` keeps its data, strobe and last flag
 when its function is fenced, and only the later beats of the write carry a
 strobe of zero.
@@ -1589,7 +1593,13 @@ takes effect at the next TLP of the stream with no lost cycle.
 A request of a fenced function (ERROR or function-level reset) is discarded
 before counter assignment. One whose counter is already assigned, and whose
 first beat is offered at ``m_tx`` after the fence is up, leaves with the
-discard bit set and its tag XOR H. A TLP of a failed stream is
+discard bit set and its tag XOR H. A clear request has no discard bit, so one
+that passed counter assignment before the fence rose and finds the fence up
+when its first beat reaches the head of the output queue is dropped at the
+transmit port. Its beats are not offered, its credits are returned and an MRd
+retires its tag. A beat that also carries another TLP is offered with the
+``sop`` and ``eop`` of the dropped TLP's segments low, so its segment 0 can be
+unused while a TLP starts in segment 1. A TLP of a failed stream is
 dropped, and a TLP whose key is invalid in the cycle in which it would first
 be offered to the GCM is not sent and fails its stream with cause 5. Every MRd that is discarded,
 dropped or sent as a discard TLP retires its tag at once. The transmitter
