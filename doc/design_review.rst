@@ -527,3 +527,45 @@ against the reference model.
      - ``make test-top-rx-key-race`` and ``make test-top-rx-key-race-small``.
        No unit test reaches the case, because the key store and the receive
        engine meet only at the top level.
+
+7 Transmit packing and fences
+=============================
+
+A reading of the transmit stage against sections 6.3 and 9.3 of the
+specification, with the top-level cover points and the random test, found the
+cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - No beat on ``m_tx`` carried two TLP starts in any test. The packer saw
+       only the head of a one-port descriptor queue, so a TLP could start in
+       segment 1 only behind a TLP that had started in an earlier beat.
+       Back-to-back MRds of a DMA read burst and completions without data
+       each took a beat of their own.
+     - medium
+     - The descriptor queue has two banks that take alternate TLPs, so the
+       packer reads the next two descriptors at once and starts the second
+       in segment 1 behind a TLP that starts and ends in segment 0, when one
+       of the two reads no payload row in that beat (specification section
+       9.3).
+     - ``make test-tx_stream`` (second starts counted in every random run),
+       cover point ``c_tx_two_starts`` in the top-level tests.
+   * - 2
+     - A clear MWr or MRd of an unlocked VF that passed the stream stage
+       before its function-level reset fenced it was still offered at
+       ``m_tx`` up to 49 cycles after the 8-cycle limit, because only
+       stream requests were checked at the transmit port.
+     - high
+     - A clear request found fenced when its first beat reaches the head of
+       the output queue is dropped there, with its credits returned and an
+       MRd's tag retired (specification sections 6.3 and 9.4).
+     - ``make test-top-fence-flr``, ``make test-top-random-events`` (the
+       model's fence check on every clear request).
