@@ -24,6 +24,10 @@ module spk_tx_arbiter #(
     input  wire             ret_hdr,
     input  wire [      1:0] ret_class,
     input  wire [      6:0] ret_len,
+    // credit return for clear requests dropped at the transmit port
+    input  wire [      1:0] drop_ph,
+    input  wire [      5:0] drop_pd,
+    input  wire [      1:0] drop_nph,
     // credit limits
     input  wire [      7:0] tx_fc_ph_limit,
     input  wire [      7:0] tx_fc_nph_limit,
@@ -113,9 +117,37 @@ module spk_tx_arbiter #(
   wire ret_p = ret_valid && (ret_class == CLASS_P);
   wire ret_np = ret_valid && (ret_class == CLASS_NP);
   wire ret_cpl = ret_valid && (ret_class == CLASS_CPL);
-  wire ret_ph = ret_p && ret_hdr;
-  wire ret_nph = ret_np && ret_hdr;
-  wire ret_cplh = ret_cpl && ret_hdr;
+
+  // --------------------------------------------------------------------------
+  // Credit return
+  // --------------------------------------------------------------------------
+  // Returns from the stream stage and from the transmit port are merged and
+  // registered, so they reach the consumed counters a cycle late and stay off
+  // the path from the queue heads.
+  reg [1:0] ret_ph_reg;
+  reg [1:0] ret_nph_reg;
+  reg       ret_cplh_reg;
+  reg [5:0] ret_pd_reg;
+  reg [4:0] ret_npd_reg;
+  reg [4:0] ret_cpld_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ret_ph_reg   <= 2'd0;
+      ret_nph_reg  <= 2'd0;
+      ret_cplh_reg <= 1'b0;
+      ret_pd_reg   <= 6'd0;
+      ret_npd_reg  <= 5'd0;
+      ret_cpld_reg <= 5'd0;
+    end else begin
+      ret_ph_reg   <= drop_ph + {1'b0, ret_p && ret_hdr};
+      ret_nph_reg  <= drop_nph + {1'b0, ret_np && ret_hdr};
+      ret_cplh_reg <= ret_cpl && ret_hdr;
+      ret_pd_reg   <= drop_pd + (ret_p ? {1'b0, ret_need} : 6'd0);
+      ret_npd_reg  <= ret_np ? ret_need : 5'd0;
+      ret_cpld_reg <= ret_cpl ? ret_need : 5'd0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -134,15 +166,13 @@ module spk_tx_arbiter #(
       if (take_p) begin
         p_taken_reg <= p_taken_reg + 1'b1;
       end
-      ph_used_reg <= ph_used_reg + {7'd0, take_p} - {7'd0, ret_ph};
-      nph_used_reg <= nph_used_reg + {7'd0, take_np} - {7'd0, ret_nph};
-      cplh_used_reg <= cplh_used_reg + {7'd0, take_cpl} - {7'd0, ret_cplh};
-      pd_used_reg <= pd_used_reg + (take_p ? {7'd0, p_need} : 12'd0) -
-          (ret_p ? {7'd0, ret_need} : 12'd0);
-      npd_used_reg <= npd_used_reg + (take_np ? {7'd0, np_need} : 12'd0) -
-          (ret_np ? {7'd0, ret_need} : 12'd0);
+      ph_used_reg <= ph_used_reg + {7'd0, take_p} - {6'd0, ret_ph_reg};
+      nph_used_reg <= nph_used_reg + {7'd0, take_np} - {6'd0, ret_nph_reg};
+      cplh_used_reg <= cplh_used_reg + {7'd0, take_cpl} - {7'd0, ret_cplh_reg};
+      pd_used_reg <= pd_used_reg + (take_p ? {7'd0, p_need} : 12'd0) - {6'd0, ret_pd_reg};
+      npd_used_reg <= npd_used_reg + (take_np ? {7'd0, np_need} : 12'd0) - {7'd0, ret_npd_reg};
       cpld_used_reg <= cpld_used_reg + (take_cpl ? {7'd0, cpl_need} : 12'd0) -
-          (ret_cpl ? {7'd0, ret_need} : 12'd0);
+          {7'd0, ret_cpld_reg};
     end
   end
 

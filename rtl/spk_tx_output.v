@@ -9,7 +9,7 @@ module spk_tx_output #(
     parameter TAG_W     = 7,
     parameter OUT_DEPTH = 32,
     parameter TAG_GAP   = 4,
-    parameter SIDE_W    = SEG_N * (10 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1,
+    parameter SIDE_W    = SEG_N * (18 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1,
     parameter CHK_W     = SEG_N * (4 + FUNC_W)
 ) (
     input  wire                    clk,
@@ -24,9 +24,13 @@ module spk_tx_output #(
     input  wire                    gcm_tag_valid,
     input  wire [           127:0] gcm_tag,
     input  wire [           127:0] gcm_tag_h,
-    // discarded read requests
+    // discarded and dropped read requests
     output wire                    rep_valid,
     output wire [       TAG_W-1:0] rep_tag,
+    // credits of dropped clear requests
+    output reg  [             1:0] drop_ph,
+    output reg  [             5:0] drop_pd,
+    output reg  [             1:0] drop_nph,
     // transmit stream
     output wire [      DATA_W-1:0] m_tx_data,
     output wire                    m_tx_valid,
@@ -43,7 +47,7 @@ module spk_tx_output #(
 );
 
   localparam NDW = DATA_W / 32;
-  localparam SEG_SIDE_W = 10 + 2 * FUNC_W + TAG_W;
+  localparam SEG_SIDE_W = 18 + 2 * FUNC_W + TAG_W;
   localparam OUT_W = 128 + SIDE_W + DATA_W;
   localparam DLY_W = DATA_W + SIDE_W;
   localparam DISC_BIT = 20;
@@ -60,6 +64,8 @@ module spk_tx_output #(
   localparam S_TAG = 9 + FUNC_W;
   localparam S_BOUND = 9 + FUNC_W + TAG_W;
   localparam S_END_FUNC = 10 + FUNC_W + TAG_W;
+  localparam S_NP = 10 + 2 * FUNC_W + TAG_W;
+  localparam S_LEN = 11 + 2 * FUNC_W + TAG_W;
 
   integer                       s;
   integer                       p;
@@ -194,6 +200,7 @@ module spk_tx_output #(
   // --------------------------------------------------------------------------
   wire             out_valid;
   wire [OUT_W-1:0] out_head;
+  wire             head_pop;
 
   spk_tx_fifo #(
       .WIDTH(OUT_W),
@@ -205,7 +212,7 @@ module spk_tx_output #(
       .s_ready(out_s_ready),
       .s_data ({tag_h, last_side, merged}),
       .m_valid(out_valid),
-      .m_ready(m_tx_ready && !rst),
+      .m_ready(head_pop),
       .m_data (out_head),
       .count  (out_count)
   );
@@ -216,42 +223,73 @@ module spk_tx_output #(
   wire [   NDW-1:0] head_tag_here = head_side[SEG_N*SEG_SIDE_W+:NDW];
   wire [ 2*NDW-1:0] head_tag_index = head_side[SEG_N*SEG_SIDE_W+NDW+:2*NDW];
 
-  // Nothing is offered while in reset, including its first cycle.
-  assign m_tx_valid = out_valid && !rst;
-  assign slot_free  = m_tx_valid && m_tx_ready;
-
   // --------------------------------------------------------------------------
-  // Discard decision at the transmit port
+  // Fence decision at the transmit port
   // --------------------------------------------------------------------------
-  // Each stream request reads the fence of its function in the first cycle
-  // its first beat is offered on m_tx. A beat held by the controller keeps
-  // that decision, because an offered beat may not change. The tag in the
-  // last beat of a discard TLP is XORed with H of its key.
-  reg [     SEG_N-1:0] held_discard_reg;
-  reg                  shown_reg;
-  reg                  open_discard_reg;
+  // Each request reads the fence of its function in the first cycle its first
+  // beat is at the head, and a beat held by the controller keeps that
+  // decision, because an offered beat may not change. A fenced stream request
+  // leaves as a discard TLP, with the tag in its last beat XORed with H of its
+  // key. A fenced clear request has no discard bit, so its segments are
+  // dropped here and a beat that holds nothing else is never offered.
+  reg     [     SEG_N-1:0] held_fenced_reg;
+  reg                     shown_reg;
+  reg                     open_discard_reg;
+  reg                     open_drop_reg;
 
-  reg [     SEG_N-1:0] discard;
-  reg                  owner_discard;
-  reg [    DATA_W-1:0] tx_data;
-  reg                  rep_any;
-  reg [     TAG_W-1:0] rep_value;
-  reg [SEG_SIDE_W-1:0] hseg;
+  reg     [     SEG_N-1:0] fenced;
+  reg     [     SEG_N-1:0] discard;
+  reg     [     SEG_N-1:0] drop_start;
+  reg     [     SEG_N-1:0] seg_drop;
+  reg     [     SEG_N-1:0] rep_need;
+  reg                     all_drop;
+  reg                     owner_discard;
+  reg     [    DATA_W-1:0] tx_data;
+  reg     [SEG_SIDE_W-1:0] hseg;
+  reg                     prev_eop;
+  reg                     prev_drop;
+  reg     [           1:0] ph_count;
+  reg     [           5:0] pd_count;
+  reg     [           1:0] nph_count;
 
   always @* begin
     tx_data   = head_data;
-    rep_any   = 1'b0;
-    rep_value = {TAG_W{1'b0}};
+    all_drop  = 1'b1;
+    prev_eop  = 1'b0;
+    prev_drop = open_drop_reg;
+    ph_count  = 2'd0;
+    pd_count  = 6'd0;
+    nph_count = 2'd0;
     for (s = 0; s < SEG_N; s = s + 1) begin
       hseg = head_side[s*SEG_SIDE_W+:SEG_SIDE_W];
-      discard[s] = hseg[S_SOP] && hseg[S_REQ] &&
-          (shown_reg ? held_discard_reg[s] : if_fence[hseg[S_FUNC+:FUNC_W]]);
+      fenced[s] = shown_reg ? held_fenced_reg[s] : if_fence[hseg[S_FUNC+:FUNC_W]];
+      discard[s] = hseg[S_REQ] && hseg[S_STREAM] && fenced[s];
+      drop_start[s] = hseg[S_REQ] && !hseg[S_STREAM] && fenced[s];
+      rep_need[s] = (discard[s] || drop_start[s]) && hseg[S_TREP];
       tx_data[256*s+DISC_BIT] = head_data[256*s+DISC_BIT] | discard[s];
-      if (discard[s] && hseg[S_TREP]) begin
-        rep_any   = 1'b1;
-        rep_value = hseg[S_TAG+:TAG_W];
+
+      // A segment without a start continues the TLP of the one before, or is
+      // unused after an end.
+      if (hseg[S_SOP]) begin
+        seg_drop[s] = drop_start[s];
+      end else begin
+        seg_drop[s] = !prev_eop && prev_drop;
+      end
+      if (!seg_drop[s] && (hseg[S_SOP] || !prev_eop)) begin
+        all_drop = 1'b0;
+      end
+      prev_eop  = hseg[S_EOP];
+      prev_drop = seg_drop[s];
+
+      // credits of a dropped request
+      if (drop_start[s] && hseg[S_NP]) begin
+        nph_count = nph_count + 2'd1;
+      end else if (drop_start[s]) begin
+        ph_count = ph_count + 2'd1;
+        pd_count = pd_count + {1'b0, hseg[S_LEN+2+:5]} + {5'd0, hseg[S_LEN+:2] != 2'd0};
       end
     end
+
     // The tag DWs of a beat belong to one stream TLP, but a short one that
     // starts in segment 1 beside the end of a clear TLP has part of its tag
     // in that beat and the rest in the next. Each segment therefore takes the
@@ -267,15 +305,76 @@ module spk_tx_output #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Read tag reports
+  // --------------------------------------------------------------------------
+  // Each segment queues its own report, and a beat waits at the head until
+  // every report it makes has room.
+  wire    [     SEG_N-1:0] repq_valid;
+  wire    [     SEG_N-1:0] repq_s_ready;
+  wire    [     SEG_N-1:0] repq_pop;
+  wire    [     TAG_W-1:0] repq_tag        [0:SEG_N-1];
+  wire                    rep_room = ((rep_need & ~repq_s_ready) == {SEG_N{1'b0}});
+
+  // Nothing is offered while in reset, including its first cycle.
+  assign m_tx_valid = out_valid && !rst && !all_drop && rep_room;
+  assign head_pop   = out_valid && !rst && rep_room && (m_tx_ready || all_drop);
+  assign slot_free  = head_pop;
+
+  genvar g;
+  generate
+    for (g = 0; g < SEG_N; g = g + 1) begin : g_rep
+      // The report queues are flow controlled by the room check.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [1:0] repq_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      spk_tx_fifo #(
+          .WIDTH(TAG_W),
+          .DEPTH(2)
+      ) u_rep_fifo (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(head_pop && rep_need[g]),
+          .s_ready(repq_s_ready[g]),
+          .s_data (head_side[g*SEG_SIDE_W+S_TAG+:TAG_W]),
+          .m_valid(repq_valid[g]),
+          .m_ready(repq_pop[g]),
+          .m_data (repq_tag[g]),
+          .count  (repq_count)
+      );
+
+      if (g == 0) begin : g_first
+        assign repq_pop[g] = repq_valid[g];
+      end else begin : g_later
+        assign repq_pop[g] = repq_valid[g] && !repq_valid[0];
+      end
+    end
+  endgenerate
+
+  assign rep_valid = |repq_valid;
+  assign rep_tag   = repq_valid[0] ? repq_tag[0] : repq_tag[SEG_N-1];
+
+  // --------------------------------------------------------------------------
+  // Decision state
+  // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
       shown_reg        <= 1'b0;
-      held_discard_reg <= {SEG_N{1'b0}};
+      held_fenced_reg  <= {SEG_N{1'b0}};
       open_discard_reg <= 1'b0;
+      open_drop_reg    <= 1'b0;
+      drop_ph          <= 2'd0;
+      drop_pd          <= 6'd0;
+      drop_nph         <= 2'd0;
     end else begin
-      shown_reg        <= m_tx_valid && !m_tx_ready;
-      held_discard_reg <= discard;
-      if (slot_free) begin
+      shown_reg       <= m_tx_valid && !m_tx_ready;
+      held_fenced_reg <= fenced;
+      drop_ph         <= head_pop ? ph_count : 2'd0;
+      drop_pd         <= head_pop ? pd_count : 6'd0;
+      drop_nph        <= head_pop ? nph_count : 2'd0;
+      if (head_pop) begin
+        open_drop_reg <= seg_drop[SEG_N-1];
         for (s = 0; s < SEG_N; s = s + 1) begin
           if (head_side[s*SEG_SIDE_W+S_SOP]) open_discard_reg <= discard[s];
         end
@@ -284,17 +383,14 @@ module spk_tx_output #(
   end
 
   assign m_tx_data = tx_data;
-  assign rep_valid = slot_free && rep_any;
-  assign rep_tag   = rep_value;
 
-  genvar g;
   generate
     for (g = 0; g < SEG_N; g = g + 1) begin : g_seg
       wire [SEG_SIDE_W-1:0] oseg = head_side[g*SEG_SIDE_W+:SEG_SIDE_W];
-      assign m_tx_sop[g] = oseg[S_SOP];
-      assign m_tx_eop[g] = oseg[S_EOP];
+      assign m_tx_sop[g] = oseg[S_SOP] && !seg_drop[g];
+      assign m_tx_eop[g] = oseg[S_EOP] && !seg_drop[g];
       assign m_tx_eop_ptr[3*g+:3] = oseg[S_PTR+:3];
-      assign exit_valid[g] = slot_free && oseg[S_EOP];
+      assign exit_valid[g] = head_pop && oseg[S_EOP];
       assign exit_func[g*FUNC_W+:FUNC_W] = oseg[S_END_FUNC+:FUNC_W];
       assign out_check[g*(4+FUNC_W)+:4+FUNC_W] = {
         oseg[S_FUNC+:FUNC_W], discard[g], oseg[S_BOUND], oseg[S_STREAM], oseg[S_DATA]

@@ -8,7 +8,7 @@ module spk_tx_packer #(
     parameter TAG_W     = 7,
     parameter DESC_W    = 264 + FUNC_W + TAG_W,
     parameter OUT_DEPTH = 32,
-    parameter SIDE_W    = SEG_N * (10 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1
+    parameter SIDE_W    = SEG_N * (18 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1
 ) (
     input  wire                        clk,
     input  wire                        rst,
@@ -44,8 +44,9 @@ module spk_tx_packer #(
   localparam NDW = DATA_W / 32;
   localparam LOG_NDW = $clog2(NDW);
   localparam SB_W = $clog2(DATA_W / 8);
+  localparam CLASS_NP = 2'd1;
   localparam CLASS_CPL = 2'd2;
-  localparam SEG_SIDE_W = 10 + 2 * FUNC_W + TAG_W;
+  localparam SEG_SIDE_W = 18 + 2 * FUNC_W + TAG_W;
   localparam [SB_W-1:0] SOP_BYTE0 = 8;
   localparam [SB_W-1:0] SOP_BYTE1 = SB_W'(40 % (DATA_W / 8));
   localparam CREDIT_W = $clog2(OUT_DEPTH) + 1;
@@ -270,12 +271,14 @@ module spk_tx_packer #(
         sop_byte = (s == 1) ? SOP_BYTE1 : SOP_BYTE0;
       end
       seg_side[s*SEG_SIDE_W+:SEG_SIDE_W] = {
+        seg_start_desc[D_LEN+:7],
+        seg_start_desc[D_CLASS+:2] == CLASS_NP,
         seg_end_func,
         seg_start_desc[D_BOUND],
         seg_start_desc[D_TAG+:TAG_W],
         seg_start_desc[D_TREP],
         seg_start_desc[D_FUNC+:FUNC_W],
-        seg_stream && (seg_start_desc[D_CLASS+:2] != CLASS_CPL),
+        seg_sop && (seg_start_desc[D_CLASS+:2] != CLASS_CPL),
         seg_stream,
         (seg_start_desc[D_LEN+:7] != 7'd0),
         seg_ptr,

@@ -115,6 +115,10 @@ module spk_tx_queues #(
     input  wire                       ret_hdr,
     input  wire [                1:0] ret_class,
     input  wire [                6:0] ret_len,
+    // credit return for clear requests dropped at the transmit port
+    input  wire [                1:0] drop_ph,
+    input  wire [                5:0] drop_pd,
+    input  wire [                1:0] drop_nph,
     // payload row commands and rows
     input  wire                       p_cmd_valid,
     output wire                       p_cmd_ready,
@@ -332,6 +336,9 @@ module spk_tx_queues #(
       .ret_hdr         (ret_hdr),
       .ret_class       (ret_class),
       .ret_len         (ret_len),
+      .drop_ph         (drop_ph),
+      .drop_pd         (drop_pd),
+      .drop_nph        (drop_nph),
       .tx_fc_ph_limit  (tx_fc_ph_limit),
       .tx_fc_nph_limit (tx_fc_nph_limit),
       .tx_fc_cplh_limit(tx_fc_cplh_limit),

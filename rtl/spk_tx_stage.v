@@ -424,7 +424,7 @@ module spk_tx_stage #(
     out_layout,
     b_bound_reg,
     b_hdr_reg[48+:TAG_W],
-    to_stream && is_mrd,
+    is_mrd,
     b_func_reg,
     ctr_dw2,
     ctr_dw1,

@@ -164,7 +164,7 @@ module spk_tx_stream #(
   localparam DESC_W = 264 + FUNC_W + TAG_W;
   localparam DESC_DEPTH = 8;
   localparam BANK_DEPTH = DESC_DEPTH / 2;
-  localparam SIDE_W = SEG_N * (10 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1;
+  localparam SIDE_W = SEG_N * (18 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1;
   localparam CHK_W = SEG_N * (4 + FUNC_W);
   localparam BUSY_W = 8;
 
@@ -198,6 +198,9 @@ module spk_tx_stream #(
   wire                        take_bound;
   wire [        STREAM_W-1:0] take_stream;
   wire                        ret_valid;
+  wire [                 1:0] drop_ph;
+  wire [                 5:0] drop_pd;
+  wire [                 1:0] drop_nph;
   wire                        ret_hdr;
   wire [                 1:0] ret_class;
   wire [                 6:0] ret_len;
@@ -316,6 +319,9 @@ module spk_tx_stream #(
       .ret_hdr               (ret_hdr),
       .ret_class             (ret_class),
       .ret_len               (ret_len),
+      .drop_ph               (drop_ph),
+      .drop_pd               (drop_pd),
+      .drop_nph              (drop_nph),
       .p_cmd_valid           (p_cmd_valid),
       .p_cmd_ready           (p_cmd_ready),
       .cpl_cmd_valid         (cpl_cmd_valid),
@@ -557,6 +563,9 @@ module spk_tx_stream #(
       .gcm_tag_h         (gcm_tag_h),
       .rep_valid         (out_rep_valid),
       .rep_tag           (out_rep_tag),
+      .drop_ph           (drop_ph),
+      .drop_pd           (drop_pd),
+      .drop_nph          (drop_nph),
       .m_tx_data         (m_tx_data),
       .m_tx_valid        (m_tx_valid),
       .m_tx_ready        (m_tx_ready),
