@@ -149,6 +149,21 @@ module spk_tx_arbiter #(
     end
   end
 
+  // Next consumed counts with and without the grant, formed while the grant
+  // is decided, so the grant only selects one.
+  wire [7:0] ph_kept = ph_used_reg - {6'd0, ret_ph_reg};
+  wire [7:0] nph_kept = nph_used_reg - {6'd0, ret_nph_reg};
+  wire [7:0] cplh_kept = cplh_used_reg - {7'd0, ret_cplh_reg};
+  wire [11:0] pd_kept = pd_used_reg - {6'd0, ret_pd_reg};
+  wire [11:0] npd_kept = npd_used_reg - {7'd0, ret_npd_reg};
+  wire [11:0] cpld_kept = cpld_used_reg - {7'd0, ret_cpld_reg};
+  wire [7:0] ph_taken = ph_kept + 8'd1;
+  wire [7:0] nph_taken = nph_kept + 8'd1;
+  wire [7:0] cplh_taken = cplh_kept + 8'd1;
+  wire [11:0] pd_taken = pd_kept + {7'd0, p_need};
+  wire [11:0] npd_taken = npd_kept + {7'd0, np_need};
+  wire [11:0] cpld_taken = cpld_kept + {7'd0, cpl_need};
+
   always @(posedge clk) begin
     if (rst) begin
       ph_used_reg   <= 8'd0;
@@ -166,13 +181,12 @@ module spk_tx_arbiter #(
       if (take_p) begin
         p_taken_reg <= p_taken_reg + 1'b1;
       end
-      ph_used_reg <= ph_used_reg + {7'd0, take_p} - {6'd0, ret_ph_reg};
-      nph_used_reg <= nph_used_reg + {7'd0, take_np} - {6'd0, ret_nph_reg};
-      cplh_used_reg <= cplh_used_reg + {7'd0, take_cpl} - {7'd0, ret_cplh_reg};
-      pd_used_reg <= pd_used_reg + (take_p ? {7'd0, p_need} : 12'd0) - {6'd0, ret_pd_reg};
-      npd_used_reg <= npd_used_reg + (take_np ? {7'd0, np_need} : 12'd0) - {7'd0, ret_npd_reg};
-      cpld_used_reg <= cpld_used_reg + (take_cpl ? {7'd0, cpl_need} : 12'd0) -
-          {7'd0, ret_cpld_reg};
+      ph_used_reg   <= take_p ? ph_taken : ph_kept;
+      nph_used_reg  <= take_np ? nph_taken : nph_kept;
+      cplh_used_reg <= take_cpl ? cplh_taken : cplh_kept;
+      pd_used_reg   <= take_p ? pd_taken : pd_kept;
+      npd_used_reg  <= take_np ? npd_taken : npd_kept;
+      cpld_used_reg <= take_cpl ? cpld_taken : cpld_kept;
     end
   end
 
