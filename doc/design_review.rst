@@ -469,6 +469,20 @@ cases below. Figures are layout estimates at the slow corner from
        (specification section 6.3).
      - ``make test-mmio`` (fence cases), the checker assertion ``a_w_hold``
        in every top-level test, ``make test-top-random-events``.
+   * - 12
+     - The transmit stream engine met 2,083 ps by 49 ps. The packer added
+       each TLP's header, payload and tag lengths and compared the end with
+       the beat count before it enabled its 512-bit registers, and the
+       arbiter added a TLP's data credits to the consumed count only after
+       the grant.
+     - medium
+     - The stream stage works out each TLP's layout for its clear and stream
+       forms, and the packer keeps the end of a continuing TLP in registers.
+       The arbiter forms the consumed counts with and without the grant
+       while the grant is decided, and takes credit returns from a register.
+     - ``make synth-spk_tx_stream`` (114 ps to spare, latest path from the
+       descriptor bank select to the packer's beat register),
+       ``make test-tx_stream``.
 
 6 Key hazards under traffic
 ===========================

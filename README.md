@@ -136,10 +136,9 @@ at 2,083 ps and the slow corner, from `make synth`. The target is a margin of
 100 ps for placement. They were not repeated after the latest changes to
 spk_rx_router (split in three, and a completion held for one cycle after a
 locked-field write), spk_dma (two completion buffer writes per cycle),
-spk_mmio (split in four), spk_tx_stream (the
-transmit stage holds a message until the GCM takes it), spk_cfg and spk_tdi
-(the fast fence of a function-level reset), so the figures of those units and
-of spk_top predate this release's RTL.
+spk_mmio (split in four), spk_cfg and spk_tdi (the fast fence of a
+function-level reset), so the figures of those units and of spk_top predate
+this release's RTL.
 
 | Design | Estimate (ps) | Cells | Macros | Worst path |
 |---|---|---|---|---|
@@ -148,7 +147,7 @@ of spk_top predate this release's RTL.
 | spk_rx_parser | +133 | 9,469 | 0 | header check |
 | spk_rx_router | +45 | 17,755 | 0 | function select to the error completion queue |
 | spk_rx_stream | +2 | 67,998 | 34 | input skid register to the open tag |
-| spk_tx_stream | +4 | 100,649 | 26 | output FIFO pointer to bypass |
+| spk_tx_stream | +114 | 107,147 | 26 | descriptor bank select to the packer's beat register |
 | spk_dma | +21 | 78,618 | 8 | completion tag to the lower address table |
 | spk_mmio | +8 | 24,215 | 0 | read queue function to the burst count |
 | spk_cfg | +12 | 15,137 | 1 | write data to the filter decision |
@@ -217,9 +216,9 @@ Missed targets:
   first frame is cut short (specification section 12.4). Stream traffic is
   taken at one beat per cycle.
 - Synthesis: spk_gcm misses 2,083 ps by 24 ps and the whole `spk_top` by
-  139 ps, after two attempts each. spk_rx_router, spk_rx_stream,
-  spk_tx_stream, spk_dma, spk_mmio, spk_cfg and spk_msix_err meet the clock
-  with less than the 100 ps margin.
+  139 ps, after two attempts each. spk_rx_router, spk_rx_stream, spk_dma,
+  spk_mmio, spk_cfg and spk_msix_err meet the clock with less than the 100 ps
+  margin.
 - `make pnr` fails, because the small top is not laid out. Its synthesis with
   the GCMs and the key store left as black boxes gives 218,772 cells, and the
   layout flow has no abstracts of the black boxes. The GCM is laid out as one
