@@ -110,13 +110,13 @@ module spk_tx_arbiter #(
   assign take_valid = pick_found;
   assign take_class = pick;
 
-  wire take = take_valid && take_ready;
-  wire take_p = take && (pick == CLASS_P);
-  wire take_np = take && (pick == CLASS_NP);
-  wire take_cpl = take && (pick == CLASS_CPL);
-  wire ret_p = ret_valid && (ret_class == CLASS_P);
-  wire ret_np = ret_valid && (ret_class == CLASS_NP);
-  wire ret_cpl = ret_valid && (ret_class == CLASS_CPL);
+  wire       take = take_valid && take_ready;
+  wire       take_p = take && (pick == CLASS_P);
+  wire       take_np = take && (pick == CLASS_NP);
+  wire       take_cpl = take && (pick == CLASS_CPL);
+  wire       ret_p = ret_valid && (ret_class == CLASS_P);
+  wire       ret_np = ret_valid && (ret_class == CLASS_NP);
+  wire       ret_cpl = ret_valid && (ret_class == CLASS_CPL);
 
   // --------------------------------------------------------------------------
   // Credit return
@@ -124,12 +124,12 @@ module spk_tx_arbiter #(
   // Returns from the stream stage and from the transmit port are merged and
   // registered, so they reach the consumed counters a cycle late and stay off
   // the path from the queue heads.
-  reg [1:0] ret_ph_reg;
-  reg [1:0] ret_nph_reg;
-  reg       ret_cplh_reg;
-  reg [5:0] ret_pd_reg;
-  reg [4:0] ret_npd_reg;
-  reg [4:0] ret_cpld_reg;
+  reg  [1:0] ret_ph_reg;
+  reg  [1:0] ret_nph_reg;
+  reg        ret_cplh_reg;
+  reg  [5:0] ret_pd_reg;
+  reg  [4:0] ret_npd_reg;
+  reg  [4:0] ret_cpld_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -151,15 +151,15 @@ module spk_tx_arbiter #(
 
   // Next consumed counts with and without the grant, formed while the grant
   // is decided, so the grant only selects one.
-  wire [7:0] ph_kept = ph_used_reg - {6'd0, ret_ph_reg};
-  wire [7:0] nph_kept = nph_used_reg - {6'd0, ret_nph_reg};
-  wire [7:0] cplh_kept = cplh_used_reg - {7'd0, ret_cplh_reg};
+  wire [ 7:0] ph_kept = ph_used_reg - {6'd0, ret_ph_reg};
+  wire [ 7:0] nph_kept = nph_used_reg - {6'd0, ret_nph_reg};
+  wire [ 7:0] cplh_kept = cplh_used_reg - {7'd0, ret_cplh_reg};
   wire [11:0] pd_kept = pd_used_reg - {6'd0, ret_pd_reg};
   wire [11:0] npd_kept = npd_used_reg - {7'd0, ret_npd_reg};
   wire [11:0] cpld_kept = cpld_used_reg - {7'd0, ret_cpld_reg};
-  wire [7:0] ph_taken = ph_kept + 8'd1;
-  wire [7:0] nph_taken = nph_kept + 8'd1;
-  wire [7:0] cplh_taken = cplh_kept + 8'd1;
+  wire [ 7:0] ph_taken = ph_kept + 8'd1;
+  wire [ 7:0] nph_taken = nph_kept + 8'd1;
+  wire [ 7:0] cplh_taken = cplh_kept + 8'd1;
   wire [11:0] pd_taken = pd_kept + {7'd0, p_need};
   wire [11:0] npd_taken = npd_kept + {7'd0, np_need};
   wire [11:0] cpld_taken = cpld_kept + {7'd0, cpl_need};

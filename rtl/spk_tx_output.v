@@ -217,11 +217,11 @@ module spk_tx_output #(
       .count  (out_count)
   );
 
-  wire [DATA_W-1:0] head_data = out_head[DATA_W-1:0];
-  wire [SIDE_W-1:0] head_side = out_head[DATA_W+:SIDE_W];
-  wire [     127:0] head_h = out_head[DATA_W+SIDE_W+:128];
-  wire [   NDW-1:0] head_tag_here = head_side[SEG_N*SEG_SIDE_W+:NDW];
-  wire [ 2*NDW-1:0] head_tag_index = head_side[SEG_N*SEG_SIDE_W+NDW+:2*NDW];
+  wire [    DATA_W-1:0] head_data = out_head[DATA_W-1:0];
+  wire [    SIDE_W-1:0] head_side = out_head[DATA_W+:SIDE_W];
+  wire [         127:0] head_h = out_head[DATA_W+SIDE_W+:128];
+  wire [       NDW-1:0] head_tag_here = head_side[SEG_N*SEG_SIDE_W+:NDW];
+  wire [     2*NDW-1:0] head_tag_index = head_side[SEG_N*SEG_SIDE_W+NDW+:2*NDW];
 
   // --------------------------------------------------------------------------
   // Fence decision at the transmit port
@@ -232,25 +232,25 @@ module spk_tx_output #(
   // leaves as a discard TLP, with the tag in its last beat XORed with H of its
   // key. A fenced clear request has no discard bit, so its segments are
   // dropped here and a beat that holds nothing else is never offered.
-  reg     [     SEG_N-1:0] held_fenced_reg;
-  reg                     shown_reg;
-  reg                     open_discard_reg;
-  reg                     open_drop_reg;
+  reg  [     SEG_N-1:0] held_fenced_reg;
+  reg                   shown_reg;
+  reg                   open_discard_reg;
+  reg                   open_drop_reg;
 
-  reg     [     SEG_N-1:0] fenced;
-  reg     [     SEG_N-1:0] discard;
-  reg     [     SEG_N-1:0] drop_start;
-  reg     [     SEG_N-1:0] seg_drop;
-  reg     [     SEG_N-1:0] rep_need;
-  reg                     all_drop;
-  reg                     owner_discard;
-  reg     [    DATA_W-1:0] tx_data;
-  reg     [SEG_SIDE_W-1:0] hseg;
-  reg                     prev_eop;
-  reg                     prev_drop;
-  reg     [           1:0] ph_count;
-  reg     [           5:0] pd_count;
-  reg     [           1:0] nph_count;
+  reg  [     SEG_N-1:0] fenced;
+  reg  [     SEG_N-1:0] discard;
+  reg  [     SEG_N-1:0] drop_start;
+  reg  [     SEG_N-1:0] seg_drop;
+  reg  [     SEG_N-1:0] rep_need;
+  reg                   all_drop;
+  reg                   owner_discard;
+  reg  [    DATA_W-1:0] tx_data;
+  reg  [SEG_SIDE_W-1:0] hseg;
+  reg                   prev_eop;
+  reg                   prev_drop;
+  reg  [           1:0] ph_count;
+  reg  [           5:0] pd_count;
+  reg  [           1:0] nph_count;
 
   always @* begin
     tx_data   = head_data;
@@ -310,11 +310,11 @@ module spk_tx_output #(
   // --------------------------------------------------------------------------
   // Each segment queues its own report, and a beat waits at the head until
   // every report it makes has room.
-  wire    [     SEG_N-1:0] repq_valid;
-  wire    [     SEG_N-1:0] repq_s_ready;
-  wire    [     SEG_N-1:0] repq_pop;
-  wire    [     TAG_W-1:0] repq_tag        [0:SEG_N-1];
-  wire                    rep_room = ((rep_need & ~repq_s_ready) == {SEG_N{1'b0}});
+  wire [SEG_N-1:0] repq_valid;
+  wire [SEG_N-1:0] repq_s_ready;
+  wire [SEG_N-1:0] repq_pop;
+  wire [TAG_W-1:0] repq_tag                                                 [0:SEG_N-1];
+  wire             rep_room = ((rep_need & ~repq_s_ready) == {SEG_N{1'b0}});
 
   // Nothing is offered while in reset, including its first cycle.
   assign m_tx_valid = out_valid && !rst && !all_drop && rep_room;

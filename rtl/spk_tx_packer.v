@@ -302,13 +302,13 @@ module spk_tx_packer #(
 
   always @(posedge clk) begin
     if (rst) begin
-      cur_valid_reg  <= 1'b0;
-      cur_beat_reg   <= 4'd0;
-      cur_half_reg   <= 1'b0;
+      cur_valid_reg     <= 1'b0;
+      cur_beat_reg      <= 4'd0;
+      cur_half_reg      <= 1'b0;
       cur_last_beat_reg <= 4'd0;
-      cur_end_pos_reg <= {LOG_NDW{1'b0}};
-      beat_valid_reg <= 1'b0;
-      credit_reg     <= OUT_DEPTH[CREDIT_W-1:0];
+      cur_end_pos_reg   <= {LOG_NDW{1'b0}};
+      beat_valid_reg    <= 1'b0;
+      credit_reg        <= OUT_DEPTH[CREDIT_W-1:0];
     end else begin
       if (beat_load) begin
         beat_valid_reg <= advance;

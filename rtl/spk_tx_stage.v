@@ -392,7 +392,9 @@ module spk_tx_stage #(
   // The packer's beat decision has no time for adders, so the layout of each
   // TLP is worked out here for its clear and stream forms from the stage
   // registers, and the action only selects one.
-  function automatic [22:0] layout;
+  localparam LAYOUT_W = 23;
+
+  function automatic [LAYOUT_W-1:0] layout;
     input       stream;
     input       h4;
     input [6:0] len;
@@ -407,12 +409,13 @@ module spk_tx_stage #(
     end
   endfunction
 
-  wire [22:0] clear_layout = layout(1'b0, b_h4_reg, b_len_reg);
-  wire [22:0] stream_layout = layout(1'b1, b_h4_reg, b_len_reg);
-  localparam [22:0] CA_LAYOUT = {1'b0, 1'b1, 1'b1, 8'd2, 8'd3, 4'd3};
+  wire [LAYOUT_W-1:0] clear_layout = layout(1'b0, b_h4_reg, b_len_reg);
+  wire [LAYOUT_W-1:0] stream_layout = layout(1'b1, b_h4_reg, b_len_reg);
+  localparam [LAYOUT_W-1:0] CA_LAYOUT = {1'b0, 1'b1, 1'b1, 8'd2, 8'd3, 4'd3};
 
   wire to_stream = (action == ACT_STREAM);
-  wire [22:0] out_layout = to_stream ? stream_layout : ((action == ACT_CA) ? CA_LAYOUT : clear_layout);
+  wire [LAYOUT_W-1:0] out_layout = to_stream ? stream_layout :
+                                   ((action == ACT_CA) ? CA_LAYOUT : clear_layout);
   wire [3:0] out_rows = (action == ACT_CA) ? 4'd0 : rows;
   wire [127:0] out_hdr = (action == ACT_CA) ? ca_hdr : b_hdr_reg;
   wire [6:0] out_len = (action == ACT_CA) ? 7'd0 : b_len_reg;

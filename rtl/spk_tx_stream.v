@@ -429,25 +429,25 @@ module spk_tx_stream #(
   // --------------------------------------------------------------------------
   // Descriptors alternate between two banks, so the packer sees the next two
   // in order and can take both in one beat.
-  wire [             1:0] bank_in_ready;
-  wire [             1:0] bank_valid;
-  wire [      DESC_W-1:0] bank_data   [0:1];
-  wire [$clog2(BANK_DEPTH):0] bank_count[0:1];
-  reg                     desc_wr_bank_reg;
-  reg                     desc_rd_bank_reg;
+  wire [                 1:0] bank_in_ready;
+  wire [                 1:0] bank_valid;
+  wire [          DESC_W-1:0] bank_data                                     [0:1];
+  wire [$clog2(BANK_DEPTH):0] bank_count                                    [0:1];
+  reg                         desc_wr_bank_reg;
+  reg                         desc_rd_bank_reg;
 
-  wire                    desc_valid;
-  wire                    desc_ready;
-  wire [      DESC_W-1:0] desc_data;
-  wire                    desc_next_valid;
-  wire                    desc_next_ready;
-  wire [      DESC_W-1:0] desc_next_data;
-  wire                    side_valid;
-  wire [      SIDE_W-1:0] side_data;
-  wire                    slot_free;
+  wire                        desc_valid;
+  wire                        desc_ready;
+  wire [          DESC_W-1:0] desc_data;
+  wire                        desc_next_valid;
+  wire                        desc_next_ready;
+  wire [          DESC_W-1:0] desc_next_data;
+  wire                        side_valid;
+  wire [          SIDE_W-1:0] side_data;
+  wire                        slot_free;
 
-  wire                    desc_push = desc_in_valid && desc_in_ready;
-  wire                    desc_pop_one = desc_ready && !desc_next_ready;
+  wire                        desc_push = desc_in_valid && desc_in_ready;
+  wire                        desc_pop_one = desc_ready && !desc_next_ready;
 
   assign desc_in_ready   = bank_in_ready[desc_wr_bank_reg];
   assign desc_valid      = bank_valid[desc_rd_bank_reg];
