@@ -1034,13 +1034,12 @@ the fence is set no later than 4 cycles after the cycle in which the write's
 last beat is accepted at ``s_rx``. This holds for a reset of a function in
 CONFIG_UNLOCKED as well, because its fence is raised by the write filter and
 not when the write is applied. The
-transmitter reads the fence for each request in the first cycle its first
-beat reaches the head of the output queue, which is the cycle it is first
-offered at ``m_tx`` unless it is dropped, and keeps that decision while the
+transmitter reads the fence for each request in the cycle in which its first
+beat would first be offered at ``m_tx``, and keeps that decision while the
 beat is held. A stream request found fenced leaves as a discard TLP, and a
-clear request found fenced is dropped there (section 9.4), so no new request
-of the function is first offered at ``m_tx`` from 8 cycles after that cycle
-on. A request already offered before then may still be taken later while
+clear request found fenced is dropped instead of offered (section 9.4), so no
+new request of the function is first offered at ``m_tx`` from 8 cycles after
+that cycle on. A request already offered before then may still be taken later while
 ``m_tx_ready`` is low, because a held beat never changes.
 Likewise, a W beat held at ``m_mmio`` keeps its data, strobe and last flag
 when its function is fenced, and only the later beats of the write carry a
@@ -1595,8 +1594,7 @@ before counter assignment. One whose counter is already assigned, and whose
 first beat is offered at ``m_tx`` after the fence is up, leaves with the
 discard bit set and its tag XOR H. A clear request has no discard bit, so one
 that passed counter assignment before the fence rose and finds the fence up
-when its first beat reaches the head of the output queue is dropped at the
-transmit port. Its beats are not offered, its credits are returned and an MRd
+when its first beat would first be offered is dropped at the transmit port. Its beats are not offered, its credits are returned and an MRd
 retires its tag. A beat that also carries another TLP is offered with the
 ``sop`` and ``eop`` of the dropped TLP's segments low, so its segment 0 can be
 unused while a TLP starts in segment 1. A TLP of a failed stream is
