@@ -232,7 +232,7 @@ The cover points of this group are listed below.
 =======================  =========================================================================================================  ===============================================================
 Cover point              Event                                                                                                      Tests that hit it
 =======================  =========================================================================================================  ===============================================================
-c_tx_two_starts          Two TLP starts in one beat (large build)                                                                   none, waived
+c_tx_two_starts          Two TLP starts in one beat (large build)                                                                   top-dma-clear, top-credit-limits, top-stream
 c_tx_end_and_start       A TLP ends in segment 0 and another starts in segment 1                                                    top-keyset-beat, top-random, top-random-2 and 10 more
 c_tx_keyset_switch_beat  A stream TLP ends in segment 0 and the next TLP of its stream starts in segment 1 under the other key set  top-keyset-beat
 c_tx_mwr_clear           MWr in clear                                                                                               top-msix-burst, top-dma-clear, top-random and 4 more
