@@ -581,5 +581,7 @@ cases below.
      - A clear request found fenced when its first beat reaches the head of
        the output queue is dropped there, with its credits returned and an
        MRd's tag retired (specification sections 6.3 and 9.4).
-     - ``make test-top-fence-flr``, ``make test-top-random-events`` (the
-       model's fence check on every clear request).
+     - ``make test-top-fence-flr`` and ``make test-top-random-events``
+       pass. The random test with seed 24 failed before the change on two
+       clear MRds of fenced functions, offered 13 and 33 cycles after the
+       limit, and a read tag reused as a result.
