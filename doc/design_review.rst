@@ -510,6 +510,20 @@ cases below. Figures are layout estimates at the slow corner from
        ``make test-top-perf-cpl``, ``make test-top-stream``,
        ``make test-top-rx-latency`` (at most 24 cycles) and
        ``make test-top-rx-latency-small`` (23 cycles) pass.
+   * - 14
+     - The transmit stream engine met 2,083 ps by 49 ps. The packer added
+       each TLP's header, payload and tag lengths and compared the end with
+       the beat count before it enabled its 512-bit registers, and the
+       arbiter added a TLP's data credits to the consumed count only after
+       the grant.
+     - medium
+     - The stream stage works out each TLP's layout for its clear and stream
+       forms, and the packer keeps the end of a continuing TLP in registers.
+       The arbiter forms the consumed counts with and without the grant
+       while the grant is decided, and takes credit returns from a register.
+     - ``make synth-spk_tx_stream`` (114 ps to spare, latest path from the
+       descriptor bank select to the packer's beat register),
+       ``make test-tx_stream``.
 
 6 Key hazards under traffic
 ===========================
@@ -599,3 +613,46 @@ specification found the case below.
        carries the same Relaxed Ordering bit in the DMA unit test and in the
        model's host. ``make test-dma`` passes with the change.
 
+8 Transmit packing and fences
+=============================
+
+A reading of the transmit stage against sections 6.3 and 9.3 of the
+specification, with the top-level cover points and the random test, found the
+cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - No beat on ``m_tx`` carried two TLP starts in any test. The packer saw
+       only the head of a one-port descriptor queue, so a TLP could start in
+       segment 1 only behind a TLP that had started in an earlier beat.
+       Back-to-back MRds of a DMA read burst and completions without data
+       each took a beat of their own.
+     - medium
+     - The descriptor queue has two banks that take alternate TLPs, so the
+       packer reads the next two descriptors at once and starts the second
+       in segment 1 behind a TLP that starts and ends in segment 0, when one
+       of the two reads no payload row in that beat (specification section
+       9.3).
+     - ``make test-tx_stream`` (second starts counted in every random run),
+       cover point ``c_tx_two_starts`` in the top-level tests.
+   * - 2
+     - A clear MWr or MRd of an unlocked VF that passed the stream stage
+       before its function-level reset fenced it was still offered at
+       ``m_tx`` up to 49 cycles after the 8-cycle limit, because only
+       stream requests were checked at the transmit port.
+     - high
+     - A clear request found fenced when its first beat reaches the head of
+       the output queue is dropped there, with its credits returned and an
+       MRd's tag retired (specification sections 6.3 and 9.4).
+     - ``make test-top-fence-flr`` and ``make test-top-random-events``
+       pass. The random test with seed 24 failed before the change on two
+       clear MRds of fenced functions, offered 13 and 33 cycles after the
+       limit, and a read tag reused as a result.

@@ -24,6 +24,10 @@ module spk_tx_arbiter #(
     input  wire             ret_hdr,
     input  wire [      1:0] ret_class,
     input  wire [      6:0] ret_len,
+    // credit return for clear requests dropped at the transmit port
+    input  wire [      1:0] drop_ph,
+    input  wire [      5:0] drop_pd,
+    input  wire [      1:0] drop_nph,
     // credit limits
     input  wire [      7:0] tx_fc_ph_limit,
     input  wire [      7:0] tx_fc_nph_limit,
@@ -106,16 +110,59 @@ module spk_tx_arbiter #(
   assign take_valid = pick_found;
   assign take_class = pick;
 
-  wire take = take_valid && take_ready;
-  wire take_p = take && (pick == CLASS_P);
-  wire take_np = take && (pick == CLASS_NP);
-  wire take_cpl = take && (pick == CLASS_CPL);
-  wire ret_p = ret_valid && (ret_class == CLASS_P);
-  wire ret_np = ret_valid && (ret_class == CLASS_NP);
-  wire ret_cpl = ret_valid && (ret_class == CLASS_CPL);
-  wire ret_ph = ret_p && ret_hdr;
-  wire ret_nph = ret_np && ret_hdr;
-  wire ret_cplh = ret_cpl && ret_hdr;
+  wire       take = take_valid && take_ready;
+  wire       take_p = take && (pick == CLASS_P);
+  wire       take_np = take && (pick == CLASS_NP);
+  wire       take_cpl = take && (pick == CLASS_CPL);
+  wire       ret_p = ret_valid && (ret_class == CLASS_P);
+  wire       ret_np = ret_valid && (ret_class == CLASS_NP);
+  wire       ret_cpl = ret_valid && (ret_class == CLASS_CPL);
+
+  // --------------------------------------------------------------------------
+  // Credit return
+  // --------------------------------------------------------------------------
+  // Returns from the stream stage and from the transmit port are merged and
+  // registered, so they reach the consumed counters a cycle late and stay off
+  // the path from the queue heads.
+  reg  [1:0] ret_ph_reg;
+  reg  [1:0] ret_nph_reg;
+  reg        ret_cplh_reg;
+  reg  [5:0] ret_pd_reg;
+  reg  [4:0] ret_npd_reg;
+  reg  [4:0] ret_cpld_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ret_ph_reg   <= 2'd0;
+      ret_nph_reg  <= 2'd0;
+      ret_cplh_reg <= 1'b0;
+      ret_pd_reg   <= 6'd0;
+      ret_npd_reg  <= 5'd0;
+      ret_cpld_reg <= 5'd0;
+    end else begin
+      ret_ph_reg   <= drop_ph + {1'b0, ret_p && ret_hdr};
+      ret_nph_reg  <= drop_nph + {1'b0, ret_np && ret_hdr};
+      ret_cplh_reg <= ret_cpl && ret_hdr;
+      ret_pd_reg   <= drop_pd + (ret_p ? {1'b0, ret_need} : 6'd0);
+      ret_npd_reg  <= ret_np ? ret_need : 5'd0;
+      ret_cpld_reg <= ret_cpl ? ret_need : 5'd0;
+    end
+  end
+
+  // Next consumed counts with and without the grant, formed while the grant
+  // is decided, so the grant only selects one.
+  wire [ 7:0] ph_kept = ph_used_reg - {6'd0, ret_ph_reg};
+  wire [ 7:0] nph_kept = nph_used_reg - {6'd0, ret_nph_reg};
+  wire [ 7:0] cplh_kept = cplh_used_reg - {7'd0, ret_cplh_reg};
+  wire [11:0] pd_kept = pd_used_reg - {6'd0, ret_pd_reg};
+  wire [11:0] npd_kept = npd_used_reg - {7'd0, ret_npd_reg};
+  wire [11:0] cpld_kept = cpld_used_reg - {7'd0, ret_cpld_reg};
+  wire [ 7:0] ph_taken = ph_kept + 8'd1;
+  wire [ 7:0] nph_taken = nph_kept + 8'd1;
+  wire [ 7:0] cplh_taken = cplh_kept + 8'd1;
+  wire [11:0] pd_taken = pd_kept + {7'd0, p_need};
+  wire [11:0] npd_taken = npd_kept + {7'd0, np_need};
+  wire [11:0] cpld_taken = cpld_kept + {7'd0, cpl_need};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -134,15 +181,12 @@ module spk_tx_arbiter #(
       if (take_p) begin
         p_taken_reg <= p_taken_reg + 1'b1;
       end
-      ph_used_reg <= ph_used_reg + {7'd0, take_p} - {7'd0, ret_ph};
-      nph_used_reg <= nph_used_reg + {7'd0, take_np} - {7'd0, ret_nph};
-      cplh_used_reg <= cplh_used_reg + {7'd0, take_cpl} - {7'd0, ret_cplh};
-      pd_used_reg <= pd_used_reg + (take_p ? {7'd0, p_need} : 12'd0) -
-          (ret_p ? {7'd0, ret_need} : 12'd0);
-      npd_used_reg <= npd_used_reg + (take_np ? {7'd0, np_need} : 12'd0) -
-          (ret_np ? {7'd0, ret_need} : 12'd0);
-      cpld_used_reg <= cpld_used_reg + (take_cpl ? {7'd0, cpl_need} : 12'd0) -
-          (ret_cpl ? {7'd0, ret_need} : 12'd0);
+      ph_used_reg   <= take_p ? ph_taken : ph_kept;
+      nph_used_reg  <= take_np ? nph_taken : nph_kept;
+      cplh_used_reg <= take_cpl ? cplh_taken : cplh_kept;
+      pd_used_reg   <= take_p ? pd_taken : pd_kept;
+      npd_used_reg  <= take_np ? npd_taken : npd_kept;
+      cpld_used_reg <= take_cpl ? cpld_taken : cpld_kept;
     end
   end
 

@@ -6,9 +6,9 @@ module spk_tx_packer #(
     parameter SEG_N     = 2,
     parameter FUNC_W    = 6,
     parameter TAG_W     = 7,
-    parameter DESC_W    = 237 + FUNC_W + TAG_W,
+    parameter DESC_W    = 264 + FUNC_W + TAG_W,
     parameter OUT_DEPTH = 32,
-    parameter SIDE_W    = SEG_N * (10 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1
+    parameter SIDE_W    = SEG_N * (18 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1
 ) (
     input  wire                        clk,
     input  wire                        rst,
@@ -16,6 +16,9 @@ module spk_tx_packer #(
     input  wire                        desc_valid,
     output wire                        desc_ready,
     input  wire [          DESC_W-1:0] desc_data,
+    input  wire                        desc_next_valid,
+    output wire                        desc_next_ready,
+    input  wire [          DESC_W-1:0] desc_next_data,
     // payload rows
     input  wire                        p_row_valid,
     output wire                        p_row_ready,
@@ -41,8 +44,9 @@ module spk_tx_packer #(
   localparam NDW = DATA_W / 32;
   localparam LOG_NDW = $clog2(NDW);
   localparam SB_W = $clog2(DATA_W / 8);
+  localparam CLASS_NP = 2'd1;
   localparam CLASS_CPL = 2'd2;
-  localparam SEG_SIDE_W = 10 + 2 * FUNC_W + TAG_W;
+  localparam SEG_SIDE_W = 18 + 2 * FUNC_W + TAG_W;
   localparam [SB_W-1:0] SOP_BYTE0 = 8;
   localparam [SB_W-1:0] SOP_BYTE1 = SB_W'(40 % (DATA_W / 8));
   localparam CREDIT_W = $clog2(OUT_DEPTH) + 1;
@@ -50,7 +54,6 @@ module spk_tx_packer #(
   // descriptor fields
   localparam D_STREAM = 0;
   localparam D_CLASS = 1;
-  localparam D_H4 = 3;
   localparam D_LEN = 4;
   localparam D_HDR = 11;
   localparam D_PDW0 = 139;
@@ -60,6 +63,13 @@ module spk_tx_packer #(
   localparam D_TREP = 235 + FUNC_W;
   localparam D_TAG = 236 + FUNC_W;
   localparam D_BOUND = 236 + FUNC_W + TAG_W;
+  localparam D_POFF = 237 + FUNC_W + TAG_W;
+  localparam D_PEND = D_POFF + 4;
+  localparam D_LAST = D_POFF + 12;
+  localparam D_ONE = D_POFF + 20;
+  localparam D_FITS = D_POFF + 21;
+  localparam D_TAG8 = D_POFF + 22;
+  localparam D_ROWS = D_POFF + 23;
 
   integer p;
   integer s;
@@ -71,35 +81,35 @@ module spk_tx_packer #(
   reg [DESC_W-1:0] cur_desc_reg;
   reg [3:0] cur_beat_reg;
   reg cur_half_reg;
+  reg [3:0] cur_last_beat_reg;
+  reg [LOG_NDW-1:0] cur_end_pos_reg;
   reg [DATA_W-1:0] carry_reg;
   reg [CREDIT_W-1:0] credit_reg;
 
-  // A continues or starts at DW 0; B may start at DW 8 behind it.
+  // A continues or starts at DW 0; B may start at DW 8 behind it, and is the
+  // descriptor after A when A starts in this beat.
   wire [DESC_W-1:0] a_desc = cur_valid_reg ? cur_desc_reg : desc_data;
   wire a_active = cur_valid_reg || desc_valid;
   wire [3:0] a_beat = cur_valid_reg ? cur_beat_reg : 4'd0;
   wire a_half = cur_valid_reg ? cur_half_reg : 1'b0;
-  wire [DESC_W-1:0] b_desc = desc_data;
+  wire [DESC_W-1:0] b_desc = cur_valid_reg ? desc_data : desc_next_data;
+  wire b_valid = cur_valid_reg ? desc_valid : desc_next_valid;
 
   // --------------------------------------------------------------------------
   // Per-TLP geometry
   // --------------------------------------------------------------------------
+  // The layout comes with the descriptor. A TLP that starts in this beat
+  // starts at DW 0 and takes its end from there, and a continuing one keeps
+  // its end in registers.
   wire a_stream = a_desc[D_STREAM];
-  wire [6:0] a_len = a_desc[D_LEN+:7];
-  wire [3:0] a_poff = (a_stream ? 4'd3 : 4'd0) + (a_desc[D_H4] ? 4'd4 : 4'd3);
-  wire [7:0] a_pend = {4'd0, a_poff} + {1'b0, a_len};
-  wire [7:0] a_total = a_pend + (a_stream ? 8'd4 : 8'd0);
+  wire [3:0] a_poff = a_desc[D_POFF+:4];
+  wire [7:0] a_pend = a_desc[D_PEND+:8];
+  wire [7:0] a_last = a_desc[D_LAST+:8];
   wire [4:0] a_start = a_half ? 5'd8 : 5'd0;
   wire [4:0] a_rot = a_start + {1'b0, a_poff};
-  wire [7:0] a_rows_wide = ({1'b0, a_len} + NDW[7:0] - 8'd1) >> LOG_NDW;
-  // The top bit is only needed in the large build.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [7:0] a_last_pos = {3'd0, a_start} + a_total - 8'd1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0] a_last_beat = a_last_pos[LOG_NDW+3:LOG_NDW];
-  wire [LOG_NDW-1:0] a_end_pos = a_last_pos[LOG_NDW-1:0];
-  wire a_finish = (a_beat == a_last_beat);
-  wire a_pop = a_active && ({4'd0, a_beat} < a_rows_wide);
+  wire a_finish = cur_valid_reg ? (cur_beat_reg == cur_last_beat_reg) : desc_data[D_ONE];
+  wire [LOG_NDW-1:0] a_end_pos = cur_valid_reg ? cur_end_pos_reg : desc_data[D_LAST+:LOG_NDW];
+  wire a_pop = a_active && (a_beat < a_desc[D_ROWS+:4]);
   wire a_cpl = (a_desc[D_CLASS+:2] == CLASS_CPL);
   wire a_row_valid = a_cpl ? cpl_row_valid : p_row_valid;
   wire [9:0] a_beat_base = {6'd0, a_beat} << LOG_NDW;
@@ -107,13 +117,17 @@ module spk_tx_packer #(
 
   wire b_stream = b_desc[D_STREAM];
   wire [6:0] b_len = b_desc[D_LEN+:7];
-  wire [3:0] b_poff = (b_stream ? 4'd3 : 4'd0) + (b_desc[D_H4] ? 4'd4 : 4'd3);
-  wire [7:0] b_pend = {4'd0, b_poff} + {1'b0, b_len};
-  wire [7:0] b_total = b_pend + (b_stream ? 8'd4 : 8'd0);
+  wire [3:0] b_poff = b_desc[D_POFF+:4];
+  wire [7:0] b_pend = b_desc[D_PEND+:8];
+  wire [7:0] b_last = b_desc[D_LAST+:8];
   wire [4:0] b_rot = 5'd8 + {1'b0, b_poff};
   wire b_cpl = (b_desc[D_CLASS+:2] == CLASS_CPL);
   wire b_row_valid = b_cpl ? cpl_row_valid : p_row_valid;
-  wire b_finish = (b_total <= 8'd8);
+  wire b_finish = b_desc[D_FITS];
+  // The top bit is only needed in the large build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] b_last_pos = b_last + 8'd8;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Beat control
@@ -122,14 +136,13 @@ module spk_tx_packer #(
   wire beat_load = !beat_valid_reg || gcm_beat_ready;
   wire credit_ok = (credit_reg != {CREDIT_W{1'b0}});
 
-  // A second TLP starts at DW 8 only when the first ends in segment 0 and
-  // takes no row in this beat, so at most one row is read per beat.
+  // A second TLP starts at DW 8 when the first ends in segment 0. Only one
+  // row is read per beat, so one of the two must carry no payload row here.
   // Only one tag may be placed per beat, so a stream TLP whose tag starts in
   // this beat does not follow a stream TLP ending here.
-  wire b_tag_here = b_stream && (b_pend < 8'd8);
-  wire b_start = (SEG_N > 1) && cur_valid_reg && a_finish && !a_end_pos[LOG_NDW-1] &&
-                 desc_valid && !a_pop && ((b_len == 7'd0) || b_row_valid) &&
-                 !(a_stream && b_tag_here);
+  wire b_tag_here = b_desc[D_TAG8];
+  wire b_start = (SEG_N > 1) && a_active && a_finish && !a_end_pos[LOG_NDW-1] && b_valid &&
+                 ((b_len == 7'd0) || (!a_pop && b_row_valid)) && !(a_stream && b_tag_here);
   wire b_pop = b_start && (b_len != 7'd0);
 
   wire advance = beat_load && credit_ok && a_active && (!a_pop || a_row_valid);
@@ -138,9 +151,10 @@ module spk_tx_packer #(
   wire pop_cpl = advance && ((a_pop && a_cpl) || (b_pop && b_cpl));
   wire pop_p = advance && ((a_pop && !a_cpl) || (b_pop && !b_cpl));
 
-  assign p_row_ready   = pop_p;
-  assign cpl_row_ready = pop_cpl;
-  assign desc_ready    = advance && (!cur_valid_reg || b_go);
+  assign p_row_ready     = pop_p;
+  assign cpl_row_ready   = pop_cpl;
+  assign desc_ready      = advance && (!cur_valid_reg || b_go);
+  assign desc_next_ready = advance && !cur_valid_reg && b_go;
 
   // --------------------------------------------------------------------------
   // Payload rotation
@@ -182,7 +196,7 @@ module spk_tx_packer #(
     for (p = 0; p < NDW; p = p + 1) begin
       ta = a_base + p[9:0];
       tb = $signed(p[9:0]) - 10'sd8;
-      if (a_active && (ta >= 0) && (ta < $signed({2'b00, a_total}))) begin
+      if (a_active && (ta >= 0) && (ta <= $signed({2'b00, a_last}))) begin
         if (ta < $signed({6'd0, a_poff})) begin
           data[32*p+:32]   = a_head[32*ta[2:0]+:32];
           aad_mask[4*p+:4] = {4{a_stream && (ta >= 2)}};
@@ -193,7 +207,7 @@ module spk_tx_packer #(
           tag_here[p] = 1'b1;
           tag_index[2*p+:2] = ta[1:0] - a_pend[1:0];
         end
-      end else if (b_start && (tb >= 0) && (tb < $signed({2'b00, b_total}))) begin
+      end else if (b_start && (tb >= 0) && (tb <= $signed({2'b00, b_last}))) begin
         if (tb < $signed({6'd0, b_poff})) begin
           data[32*p+:32]   = b_head[32*tb[2:0]+:32];
           aad_mask[4*p+:4] = {4{b_stream && (tb >= 2)}};
@@ -247,7 +261,7 @@ module spk_tx_packer #(
         seg_start_desc = b_desc;
         if (b_finish) begin
           seg_eop      = 1'b1;
-          seg_ptr      = b_total[2:0] - 3'd1;
+          seg_ptr      = b_last[2:0];
           seg_end_func = b_desc[D_FUNC+:FUNC_W];
         end
       end
@@ -257,12 +271,14 @@ module spk_tx_packer #(
         sop_byte = (s == 1) ? SOP_BYTE1 : SOP_BYTE0;
       end
       seg_side[s*SEG_SIDE_W+:SEG_SIDE_W] = {
+        seg_start_desc[D_LEN+:7],
+        seg_start_desc[D_CLASS+:2] == CLASS_NP,
         seg_end_func,
         seg_start_desc[D_BOUND],
         seg_start_desc[D_TAG+:TAG_W],
         seg_start_desc[D_TREP],
         seg_start_desc[D_FUNC+:FUNC_W],
-        seg_stream && (seg_start_desc[D_CLASS+:2] != CLASS_CPL),
+        seg_sop && (seg_start_desc[D_CLASS+:2] != CLASS_CPL),
         seg_stream,
         (seg_start_desc[D_LEN+:7] != 7'd0),
         seg_ptr,
@@ -286,11 +302,13 @@ module spk_tx_packer #(
 
   always @(posedge clk) begin
     if (rst) begin
-      cur_valid_reg  <= 1'b0;
-      cur_beat_reg   <= 4'd0;
-      cur_half_reg   <= 1'b0;
-      beat_valid_reg <= 1'b0;
-      credit_reg     <= OUT_DEPTH[CREDIT_W-1:0];
+      cur_valid_reg     <= 1'b0;
+      cur_beat_reg      <= 4'd0;
+      cur_half_reg      <= 1'b0;
+      cur_last_beat_reg <= 4'd0;
+      cur_end_pos_reg   <= {LOG_NDW{1'b0}};
+      beat_valid_reg    <= 1'b0;
+      credit_reg        <= OUT_DEPTH[CREDIT_W-1:0];
     end else begin
       if (beat_load) begin
         beat_valid_reg <= advance;
@@ -302,10 +320,16 @@ module spk_tx_packer #(
           cur_valid_reg <= 1'b1;
           cur_beat_reg  <= a_beat + 4'd1;
           cur_half_reg  <= a_half;
+          if (!cur_valid_reg) begin
+            cur_last_beat_reg <= a_last[LOG_NDW+3:LOG_NDW];
+            cur_end_pos_reg   <= a_last[LOG_NDW-1:0];
+          end
         end else if (b_go && !b_finish) begin
-          cur_valid_reg <= 1'b1;
-          cur_beat_reg  <= 4'd1;
-          cur_half_reg  <= 1'b1;
+          cur_valid_reg     <= 1'b1;
+          cur_beat_reg      <= 4'd1;
+          cur_half_reg      <= 1'b1;
+          cur_last_beat_reg <= b_last_pos[LOG_NDW+3:LOG_NDW];
+          cur_end_pos_reg   <= b_last_pos[LOG_NDW-1:0];
         end else begin
           cur_valid_reg <= 1'b0;
         end
