@@ -143,13 +143,18 @@ function is reassigned
 
 The receive sweeps and the full-rate test are shaped by the rules below.
 
-- top-rx-latency sends posted writes of every size from 4 to 256 bytes in
-  steps of 4, at both DW offsets of an 8-byte MMIO word and starting in each
-  segment of a beat, one at a time on an idle path. A DMA read is whole beats
-  and its completions split only at 64-byte boundaries, so each read is
-  answered with one completion of one to four beats (eight in the small
-  build), at every beat offset of a 256-byte window and in each segment. The
-  worst release is printed with its kind, size and start.
+- top-rx-latency sends stream posted writes of every size from 4 to 256
+  bytes in steps of 4 and stream MMIO reads of 4 to 256 bytes, at both DW
+  offsets of an 8-byte MMIO word and starting in each segment of a beat, one
+  at a time on an idle path. A DMA read is whole beats and its completions
+  split only at 64-byte boundaries, so each read is answered with one
+  completion of one to four beats (eight in the small build), at every beat
+  offset of a 256-byte window and in each segment. The release limit is
+  defined on the shortest stream TLP, so it is checked on the 4-byte MWr and
+  MRd and on the one-beat completion at every start. Every other size is
+  measured, and the worst release is printed with its kind, size and start.
+  The limit is a number of the large build and has no small value, so
+  top-rx-latency-small measures every case without holding it to the limit.
 - top-cpl-split sends the rest of every read that a completion broke off the
   64-byte boundary. The rest is dropped without a log, the read ends with
   SLVERR, and afterwards TAG_N reads held without completions must take every

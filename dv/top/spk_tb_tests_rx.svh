@@ -45,12 +45,21 @@ endtask
 // ----------------------------------------------------------------------------
 // Receive release over every payload size and start
 // ----------------------------------------------------------------------------
-// Posted writes of 4 to 256 bytes start at either DW of an 8-byte MMIO word
-// and in either segment of a beat. A DMA read is whole beats, so its single
-// completion carries one to four beats (eight in the small build), and it
-// starts at every beat offset of a 256-byte window and in either segment.
+// Posted writes and MMIO reads of 4 to 256 bytes start at either DW of an
+// 8-byte MMIO word and in either segment of a beat. A DMA read is whole beats,
+// so its single completion carries one to four beats (eight in the small
+// build), and it starts at every beat offset of a 256-byte window and in
+// either segment. The release limit is defined on the shortest stream TLP, so
+// only the 4-byte MWr and MRd and the one-beat completion are held to it. The
+// other sizes are measured for the table. The limit is a large-build number
+// with no small value, so the small build is measured and not held to it.
+task automatic rx_latency_limit(input bit shortest);
+  void'(py($sformatf("set latency_check %0d", shortest && BUILD == "large")));
+endtask
+
 task automatic test_rx_latency();
   int beat_bytes, segments;
+  int read_sizes[6] = '{4, 8, 32, 64, 128, 256};
   beat_bytes = DATA_W / 8;
   segments = SEG_N;
   enumerate(6);
@@ -59,7 +68,7 @@ task automatic test_rx_latency();
   stream_up(1);
   bring_up(2, 1);
 
-  // one TLP at a time on an idle path, each checked against the limit
+  // one TLP at a time on an idle path
   void'(py("set release_all 1"));
   for (int seg = 0; seg < segments; seg++)
     for (int dw = 0; dw < 2; dw++) begin
@@ -67,8 +76,17 @@ task automatic test_rx_latency();
       for (int nbytes = 4; nbytes <= 256; nbytes += 4) begin
         int offset;
         offset = (mmio_offset(2, nbytes + 8) & ~7) + 4 * dw;
+        rx_latency_limit(nbytes == 4);
         if (seg != 0) rx_filler();
         host($sformatf("mem_wr 2 %0d %0d o", offset, nbytes));
+        wait_idle(4000);
+      end
+      foreach (read_sizes[i]) begin
+        int offset;
+        offset = (mmio_offset(2, read_sizes[i] + 8) & ~7) + 4 * dw;
+        rx_latency_limit(read_sizes[i] == 4);
+        if (seg != 0) rx_filler();
+        host($sformatf("mem_rd 2 %0d %0d o", offset, read_sizes[i]));
         wait_idle(4000);
       end
     end
@@ -82,6 +100,7 @@ task automatic test_rx_latency();
         addr = (longint'($urandom_range(1023)) << 12) + longint'(start * beat_bytes);
         void'(py($sformatf("latency_label seg%0d+%0d", seg, start * beat_bytes)));
         void'(py($sformatf("set cpl_tail %0d", beats * beat_bytes)));
+        rx_latency_limit(beats == 1);
         u_dma.read($urandom_range(15), 2, addr, beats);
         wait_cycles(120);
         if (seg != 0) rx_filler();
@@ -89,6 +108,7 @@ task automatic test_rx_latency();
         wait_idle(4000);
       end
   cpl_pump = 1;
+  rx_latency_limit(1);
   void'(py("set cpl_tail 0"));
   void'(py("set release_all 0"));
   $display("receive release by kind, payload size and start: %s", py("latency_table"));
