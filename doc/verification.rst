@@ -165,6 +165,13 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   20 bytes, a read, or a completion without data (UR status). The test fails
   on any beat refused while the credits allow it to be offered, and on a pair
   with a completion that it never sent.
+- top-tx-two-starts sends the clear MRds of one-beat DMA reads on eight AXI IDs,
+  one-beat DMA writes, MSI-X messages and configuration completions of the PF
+  and two VFs back to back, with wide credit windows, first with ``m_tx_ready``
+  high and then low in three cycles of four, so that every queue holds several
+  TLPs. Each of these TLPs that starts in segment 0 ends there or in segment
+  0 of the next beat, and the test fails when no beat of the large build
+  carries two TLP starts.
 
 5 Cover points
 ==============

@@ -274,6 +274,74 @@ task automatic test_credit_limits();
 endtask
 
 // ----------------------------------------------------------------------------
+// Two transmit starts per beat
+// ----------------------------------------------------------------------------
+// Clear MRds, MSI-X MWrs and configuration completions fit in segment 0, and
+// a one-beat DMA write ends in segment 0 of its second beat, so each of them
+// leaves segment 1 free for the next TLP. The PF and VFs 1 and 2 are clear.
+longint tx_beats = 0;
+
+always @(posedge clk) if (m_tx_valid && m_tx_ready) tx_beats++;
+
+task automatic two_starts_burst(input int count);
+  for (int n = 0; n < count; n++) begin
+    int f;
+    f = $urandom_range(2);
+    case ($urandom_range(5))
+      0, 1: dma_read(f, 1, n % 8);
+      2: dma_write(f, 1);
+      3: msix_request(f, $urandom_range(7));
+      4: host($sformatf("cfg_rd %0d 0x%0x", f, 4 * $urandom_range(15)));
+      default: host($sformatf("cfg_wr %0d 0x04 3 %0d", f, f == 0 ? 6 : 4));
+    endcase
+  end
+endtask
+
+task automatic test_tx_two_starts();
+  longint beats_before;
+  int starts_before, rounds;
+  rounds = 12;
+  enumerate(6);
+  for (int f = 0; f < 3; f++) begin
+    for (int v = 0; v < 8; v++) msix_entry(f, v, 0);
+    msix_control(f, 1, 0);
+  end
+  msix_settle();
+
+  // TLPs queue behind one another, so none of them is timed
+  void'(py("set latency_check 0"));
+
+  // The limits only grow, so the wider windows stay for the rest of the run.
+  u_link.tx_window_ph = 64;
+  u_link.tx_window_pd = 1024;
+  u_link.tx_window_nph = 64;
+  u_link.tx_window_npd = 64;
+  wait_cycles(20);
+  beats_before = tx_beats;
+  starts_before = tx_double_starts;
+
+  // free-running link
+  for (int round = 0; round < rounds; round++) begin
+    two_starts_burst(40);
+    wait_idle(40000);
+  end
+
+  // m_tx held low in most cycles, so every queue holds several TLPs
+  u_link.tx_ready_pct = 25;
+  for (int round = 0; round < rounds; round++) begin
+    two_starts_burst(40);
+    wait_cycles(200);
+  end
+  u_link.tx_ready_pct = 100;
+  wait_idle(60000);
+
+  $display("two TLP starts in %0d of %0d transmit beats", tx_double_starts - starts_before,
+           tx_beats - beats_before);
+  check(SEG_N == 1 || tx_double_starts != starts_before,
+        $sformatf("no transmit beat of %0d carried two TLP starts", tx_beats - beats_before));
+endtask
+
+// ----------------------------------------------------------------------------
 // MMIO read errors
 // ----------------------------------------------------------------------------
 task automatic mmio_read_error(input int func, input int offset, input int nbytes,
@@ -599,7 +667,8 @@ function automatic bit cover_test(input string name);
   case (name)
     "top-first-access", "top-first-access-small", "top-credit-limits",
     "top-credit-limits-small", "top-mmio-errors", "top-mmio-error-tail", "top-firmware",
-    "top-cmd-nop", "top-dma-longest", "top-dma-longest-small", "top-msix-fair":
+    "top-cmd-nop", "top-dma-longest", "top-dma-longest-small", "top-msix-fair",
+    "top-tx-two-starts":
       return 1;
     default: return 0;
   endcase
@@ -615,6 +684,7 @@ task automatic run_test_cover(input string name);
     "top-cmd-nop": test_cmd_nop();
     "top-dma-longest", "top-dma-longest-small": test_dma_longest();
     "top-msix-fair": test_msix_fair();
+    "top-tx-two-starts": test_tx_two_starts();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -153,7 +153,8 @@ TOP_CASES += \
     top-random-small:small:22:240000
 
 # First access after each reset, credits at their limits, MMIO read errors,
-# firmware cases, the longest DMA bursts and the MSI-X pick
+# firmware cases, the longest DMA bursts, the MSI-X pick and two transmit
+# starts per beat
 TOP_CASES += \
     top-first-access:large:71:12000 \
     top-first-access-small:small:72:12000 \
@@ -165,7 +166,8 @@ TOP_CASES += \
     top-cmd-nop:large:81:4000 \
     top-dma-longest:large:76:8000 \
     top-dma-longest-small:small:77:10000 \
-    top-msix-fair:large:78:6000
+    top-msix-fair:large:78:6000 \
+    top-tx-two-starts:large:82:60000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
