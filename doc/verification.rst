@@ -162,9 +162,11 @@ The receive sweeps and the full-rate test are shaped by the rules below.
 - top-rx-mixed fills the link queue in bursts of completions, posted writes
   and reads of 4 to 256 bytes, clear and on a stream. Only a clear TLP of at
   most 8 DW fits in segment 0 beside a second start, which is a write of up to
-  20 bytes, a read, or a completion without data (UR status). The test fails
-  on any beat refused while the credits allow it to be offered, and on a pair
-  with a completion that it never sent.
+  20 bytes, a read, or a completion without data (UR status). A beat in
+  which two TLPs end may take two cycles, so each such beat excuses one
+  refused cycle within the 32 cycles after it is first offered. The test fails
+  on any other beat refused while the credits allow it to be offered, and on
+  a pair with a completion that it never sent.
 - top-tx-two-starts sends the clear MRds of one-beat DMA reads on eight AXI IDs,
   one-beat DMA writes, MSI-X messages and configuration completions of the PF
   and two VFs back to back, with wide credit windows, first with ``m_tx_ready``
