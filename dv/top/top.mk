@@ -167,7 +167,7 @@ TOP_CASES += \
     top-dma-longest:large:76:8000 \
     top-dma-longest-small:small:77:10000 \
     top-msix-fair:large:78:6000 \
-    top-tx-two-starts:large:82:60000
+    top-tx-two-starts:large:82:20000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
