@@ -149,12 +149,10 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   at a time on an idle path. A DMA read is whole beats and its completions
   split only at 64-byte boundaries, so each read is answered with one
   completion of one to four beats (eight in the small build), at every beat
-  offset of a 256-byte window and in each segment. The release limit is
-  defined on the shortest stream TLP, so it is checked on the 4-byte MWr and
-  MRd and on the one-beat completion at every start. Every other size is
-  measured, and the worst release is printed with its kind, size and start.
-  The limit is a number of the large build and has no small value, so
-  top-rx-latency-small measures every case without holding it to the limit.
+  offset of a 256-byte window and in each segment. Every case is held to the
+  release limit in both builds, which is stricter than the shortest stream
+  TLP that the limit is defined on, and the worst release is printed with its
+  kind, size and start.
 - top-cpl-split sends the rest of every read that a completion broke off the
   64-byte boundary. The rest is dropped without a log, the read ends with
   SLVERR, and afterwards TAG_N reads held without completions must take every
@@ -162,11 +160,10 @@ The receive sweeps and the full-rate test are shaped by the rules below.
 - top-rx-mixed fills the link queue in bursts of completions, posted writes
   and reads of 4 to 256 bytes, clear and on a stream. Only a clear TLP of at
   most 8 DW fits in segment 0 beside a second start, which is a write of up to
-  20 bytes, a read, or a completion without data (UR status). A beat in
-  which two TLPs end may take two cycles, so each such beat excuses one
-  refused cycle within the 32 cycles after it is first offered. The test fails
-  on any other beat refused while the credits allow it to be offered, and on
-  a pair with a completion that it never sent.
+  20 bytes, a read, or a completion without data (UR status). The test fails
+  on any beat refused while the credits allow it to be offered, beats in
+  which two TLPs end included, and on a pair with a completion that it never
+  sent.
 - top-tx-two-starts sends the clear MRds of one-beat DMA reads on eight AXI IDs,
   one-beat DMA writes, MSI-X messages and configuration completions of the PF
   and two VFs back to back, with wide credit windows, first with ``m_tx_ready``

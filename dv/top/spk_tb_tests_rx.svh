@@ -21,13 +21,9 @@ int rx_pairs[3][3];
 longint rx_offered = 0;
 longint rx_refused = 0;
 
-// A beat in which two TLPs end may take two cycles. Each such beat excuses one
-// refused cycle from when it is first offered until 32 cycles later, since the
-// input stage may absorb a few of them before s_rx_ready falls.
-localparam int RX_EXCUSE_CYCLES = 32;
+// Beats in which two TLPs end are counted for the report. The requirement
+// takes every beat at full rate, so none of them excuses a refused cycle.
 longint rx_two_ends = 0;
-longint rx_excused = 0;
-longint unsigned rx_excuse_until[$];
 bit rx_beat_held = 0;
 
 function automatic bit rx_both_end(input logic [SEG_N-1:0] sop, input logic [SEG_N-1:0] eop);
@@ -38,22 +34,14 @@ always @(posedge clk) begin
   if (!rst && !link_reset && s_rx_valid) begin
     if (!rx_beat_held && rx_both_end(s_rx_sop, s_rx_eop)) begin
       rx_two_ends++;
-      rx_excuse_until.push_back(cycle + RX_EXCUSE_CYCLES);
     end
     rx_beat_held = !s_rx_ready;
     rx_offered++;
     if (!s_rx_ready) begin
-      while (rx_excuse_until.size() != 0 && rx_excuse_until[0] < cycle)
-        void'(rx_excuse_until.pop_front());
-      if (rx_excuse_until.size() != 0) begin
-        void'(rx_excuse_until.pop_front());
-        rx_excused++;
-      end else begin
-        rx_refused++;
-        if (rx_refused <= 8)
-          $display("%0d rx refused sop %b eop %b ptr %o %h", cycle, s_rx_sop, s_rx_eop,
-                   s_rx_eop_ptr, s_rx_data[255:0]);
-      end
+      rx_refused++;
+      if (rx_refused <= 8)
+        $display("%0d rx refused sop %b eop %b ptr %o %h", cycle, s_rx_sop, s_rx_eop,
+                 s_rx_eop_ptr, s_rx_data[255:0]);
     end
   end else begin
     rx_beat_held = 0;
@@ -81,12 +69,10 @@ endtask
 // 8-byte MMIO word and in either segment of a beat. A DMA read is whole beats,
 // so its single completion carries one to four beats (eight in the small
 // build), and it starts at every beat offset of a 256-byte window and in
-// either segment. The release limit is defined on the shortest stream TLP, so
-// only the 4-byte MWr and MRd and the one-beat completion are held to it. The
-// other sizes are measured for the table. The limit is a large-build number
-// with no small value, so the small build is measured and not held to it.
+// either segment. Every size and start is held to the release limit, in both
+// builds, which is stricter than the shortest stream TLP of the definition.
 task automatic rx_latency_limit(input bit shortest);
-  void'(py($sformatf("set latency_check %0d", shortest && BUILD == "large")));
+  void'(py("set latency_check 1"));
 endtask
 
 task automatic test_rx_latency();
@@ -338,7 +324,7 @@ task automatic rx_mixed_item(input int func);
 endtask
 
 task automatic test_rx_mixed(input int rounds);
-  longint offered, refused, excused, two_ends;
+  longint offered, refused, two_ends;
   enumerate(6);
   for (int f = 0; f < 3; f++) set_mps(f, 1);
   wait_idle();
@@ -348,7 +334,6 @@ task automatic test_rx_mixed(input int rounds);
   u_mmio.latency_max = 2;
   offered = rx_offered;
   refused = rx_refused;
-  excused = rx_excused;
   two_ends = rx_two_ends;
 
   for (int round = 0; round < rounds; round++) begin
@@ -365,10 +350,9 @@ task automatic test_rx_mixed(input int rounds);
 
   offered = rx_offered - offered;
   refused = rx_refused - refused;
-  excused = rx_excused - excused;
   two_ends = rx_two_ends - two_ends;
-  $display("receive beats offered %0d, refused %0d, %0d more refused cycles excused by %0d beats with two ends",
-           offered, refused, excused, two_ends);
+  $display("receive beats offered %0d, refused %0d, beats with two ends %0d",
+           offered, refused, two_ends);
   $display("two starts p/np/cpl first x second: %p", rx_pairs);
   check(refused == 0, $sformatf("%0d of %0d receive beats refused within the credits",
                                 refused, offered));
