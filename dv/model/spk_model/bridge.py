@@ -332,6 +332,14 @@ def _timeout(args):
     return "ok"
 
 
+def _irq_events(args):
+    """IRQ_STATUS bits 3, 4 and 7 as the model has them, cleared when asked."""
+    value = env.ep.irq_events
+    if args and args[0] == "clear":
+        env.ep.irq_events = 0
+    return "%d" % value
+
+
 def _aer_event(args):
     """IRQ_STATUS bit 9 as the model has it, cleared when asked."""
     value = int(env.ep.aer_event)
@@ -364,6 +372,7 @@ COMMANDS = {
     "tx_fail": _tx_fail,
     "rx_race_lost": _rx_race_lost,
     "aer_event": _aer_event,
+    "irq_events": _irq_events,
     "timeout": _timeout,
     "msix": _msix,
     "msix_seen": lambda a: "%d" % getattr(env, "msix_seen", 0),

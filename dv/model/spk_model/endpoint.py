@@ -14,6 +14,7 @@ SFAIL_TAG, SFAIL_COUNTER, SFAIL_EXHAUST, SFAIL_INACTIVE, SFAIL_KEY = 1, 2, 3, 4,
 CAUSE_STREAM, CAUSE_LINK, CAUSE_FW = 3, 4, 6
 
 RX, TX = 0, 1
+IRQ_ERROR, IRQ_STREAM_FAIL, IRQ_LINK_RESET = 1 << 3, 1 << 4, 1 << 7
 MSIX_ENABLE, MSIX_MASKALL = 0x8000, 0x4000
 
 
@@ -66,6 +67,7 @@ class Endpoint:
         self.messages = []
         self.msix_out = []
         self.wait_cmd = None
+        self.irq_events = 0
 
     # ------------------------------------------------------------------------
     # Resets
@@ -76,6 +78,7 @@ class Endpoint:
         self.lockgen = [0] * len(lockgen)
 
     def link_reset(self):
+        self.irq_events |= IRQ_LINK_RESET
         for f in range(self.p.func_n):
             if self.state[f] in (LOCKED, RUN):
                 self.enter_error(f, CAUSE_LINK)
@@ -93,6 +96,7 @@ class Endpoint:
             return
         self.state[f] = ERROR
         self.cause[f] = cause
+        self.irq_events |= IRQ_ERROR
         self.fence[f] = True
         self.drop_messages([f])
         self.events.append(("error", f, cause))
@@ -102,6 +106,7 @@ class Endpoint:
             return
         self.failed[s] = True
         self.fail_cause[s] = cause
+        self.irq_events |= IRQ_STREAM_FAIL
         for f in range(self.p.func_n):
             if self.bound[f] and self.stream_of[f] == s:
                 self.enter_error(f, CAUSE_STREAM)
