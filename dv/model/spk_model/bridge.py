@@ -332,6 +332,12 @@ def _timeout(args):
     return "ok"
 
 
+def _fail_cycle(args):
+    """Cycle of the last beat of the TLP that failed a receive stream."""
+    cycle = env.fail_cycle.get(_int(args[0]))
+    return "none" if cycle is None else "%d" % cycle
+
+
 def _irq_events(args):
     """IRQ_STATUS bits 3, 4 and 7 as the model has them, cleared when asked."""
     value = env.ep.irq_events
@@ -367,6 +373,7 @@ def _rx_race_lost(args):
 
 
 COMMANDS = {
+    "fail_cycle": _fail_cycle,
     "random_kinds": lambda a: " ".join(RANDOM_KINDS),
     "keyset_settled": _keyset_settled,
     "tx_fail": _tx_fail,

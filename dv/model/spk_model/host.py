@@ -72,6 +72,8 @@ class Environment:
         self.failed_reused = set()
         self.tx_gens = {}
         self.tx_used = set()
+        self.fail_ident = {}
+        self.fail_cycle = {}
 
     # ------------------------------------------------------------------------
     # Checking
@@ -111,6 +113,8 @@ class Environment:
 
     def stream_cleared(self, s):
         self.exhausted.discard(s)
+        self.fail_ident.pop(s, None)
+        self.fail_cycle.pop(s, None)
         for sub in range(3):
             for ks in range(2):
                 self.host_ctr.pop((s, sub, ks), None)
@@ -271,6 +275,7 @@ class Environment:
                             "by_write": by_write}
         if disp.stream_fail is not None:
             self.stream_failed(disp.stream_fail[0])
+            self.fail_ident[disp.stream_fail[0]] = ident
         if disp.reason == "tag failure" and tlps.kind(disp.tlp) in ("cpl", "cpld"):
             entry = self.dma_mrd_by_tag.get(disp.tlp.tag)
             if entry is not None:
@@ -315,6 +320,9 @@ class Environment:
             return None
         self.in_link = max(self.in_link - 1, 0)
         self.sent[ident]["last"] = cycle
+        for s, failing in self.fail_ident.items():
+            if failing == ident:
+                self.fail_cycle[s] = cycle
         for f in self.sent[ident]["fenced"]:
             self.fence_cycle[f] = cycle + 8
         if self.sent[ident]["by_write"]:
