@@ -29,6 +29,9 @@ int random_repair[FUNC_N];
 // names
 string random_kinds[$];
 
+// IRQ_STATUS bits of ERROR entry, stream failure and link_reset
+localparam logic [31:0] RANDOM_IRQ_MASK = 32'h98;
+
 // ----------------------------------------------------------------------------
 // Bring-up
 // ----------------------------------------------------------------------------
@@ -317,6 +320,8 @@ task automatic random_epoch(input int ops, input bit with_event, output string k
   u_dma.r_ready_pct = $urandom_range(40, 100);
   u_dma.b_ready_pct = $urandom_range(40, 100);
   u_dma.w_gap_pct = $urandom_range(20);
+  apb_write(REG_IRQ_STATUS, RANDOM_IRQ_MASK);
+  void'(py("irq_events clear"));
   for (int n = 0; n < ops; n++) begin
     random_op();
     if (n == switch_at && kind != "link_reset" && kind != "rst") random_switch();
@@ -327,8 +332,13 @@ task automatic random_epoch(input int ops, input bit with_event, output string k
 endtask
 
 task automatic random_check_all();
+  logic [31:0] irq_status;
   for (int f = 0; f < FUNC_N; f++) check_if_status(f);
   for (int s = 0; s < STREAM_N; s++) check_stream_status(s);
+  apb_read(REG_IRQ_STATUS, irq_status);
+  check((irq_status & RANDOM_IRQ_MASK) == py("irq_events").atoi(),
+        $sformatf("IRQ_STATUS is %08x, expected %s in bits 3, 4 and 7", irq_status,
+                  py("irq_events")));
 endtask
 
 // The run ends once both links together have carried the TLP floor
