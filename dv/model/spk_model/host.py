@@ -632,6 +632,9 @@ class Environment:
             self.mmio_writes.pop(0)
             self.mmio_b_done += 1
         exp = self.mmio_writes.pop(0)
+        self.check("passed_by" not in exp or (func, addr) != (exp["func"], exp["addr"]),
+                   "MMIO write at %#x function %d after DMA read data at %#x that waited for it"
+                   % (addr, func, exp.get("passed_by", 0)))
         if exp.get("optional") and (func, addr) != (exp["func"], exp["addr"]):
             self.check(False, "unexpected MMIO write at %#x function %d after a fence"
                        % (addr, func))
@@ -1187,6 +1190,7 @@ class Environment:
             return
         if not int(tlp.attr) & 2:
             mrd["pseq"] = self.posted_delivered
+            mrd["pseq_ident"] = disp.ident
         mrd["got"] = mrd.get("got", 0) + len(tlp.data)
 
     def log_unexpected(self, func, header):
@@ -1259,9 +1263,16 @@ class Environment:
                 self.check(resp == RESP_SLVERR and data == 0, "failed read beat resp %d" % resp)
             elif self.check(mrd.get("data") is not None,
                             "DMA R beat before its MRd left (ID %d)" % ident):
-                self.check(self.mmio_b_done >= mrd.get("pseq", 0),
+                # A posted write of a fenced function that is still listed may
+                # have been dropped, which counts as finished. Should it reach AXI
+                # later, the read data has passed it.
+                dropped = [e for e in self.mmio_writes if e.get("optional")
+                           and e["ident"] < mrd.get("pseq_ident", 0)]
+                self.check(self.mmio_b_done + len(dropped) >= mrd.get("pseq", 0),
                            "DMA read data passed a posted write (B %d of %d)"
                            % (self.mmio_b_done, mrd.get("pseq", 0)))
+                for entry in dropped:
+                    entry["passed_by"] = lo
                 off = lo - mrd["addr"]
                 if off < bb and not mrd.get("released") and "last_ident" in mrd:
                     mrd["released"] = True
