@@ -29,6 +29,12 @@ int random_repair[FUNC_N];
 // names
 string random_kinds[$];
 
+// A failed stream drops the later completions of its reads, so their tags may
+// retire only after the completion timeout and the orphan hold. The hold has no
+// upper bound of its own and is taken as long as the longest timeout.
+localparam longint RANDOM_TIMEOUT_MAX = 5 * 2 ** 14;
+localparam longint RANDOM_ORPHAN_WAIT = 2 * RANDOM_TIMEOUT_MAX + 1024;
+
 // IRQ_STATUS bits of ERROR entry, stream failure and link_reset
 localparam logic [31:0] RANDOM_IRQ_MASK = 32'h98;
 
@@ -240,14 +246,32 @@ task automatic random_event(output string kind);
   random_events[kind]++;
 endtask
 
+// UNLOCK of a function whose orphaned tags may hold it until the deadline,
+// and for the usual command time after that
+task automatic random_unlock_by(input int func, input longint unsigned deadline);
+  logic [31:0] status;
+  int polls;
+  fw_cmd_issue(OP_UNLOCK, func);
+  polls = 0;
+  do begin
+    apb_read(REG_CMD_STATUS, status);
+    if (cycle >= deadline) polls++;
+  end while (status[0] && polls < 20000);
+  fw_cmd_wait(1);
+endtask
+
 // Streams that failed come back on new keys, and functions sent to ERROR or
 // reset come back as they were
 task automatic random_repair_all();
   for (int s = 0; s < STREAM_N; s++) begin
+    string failed_at;
+    longint unsigned deadline;
     if (!random_broken[s]) continue;
+    failed_at = py($sformatf("fail_cycle %0d", s));
+    deadline = (failed_at == "none" ? cycle : longint'(failed_at.atoi())) + RANDOM_ORPHAN_WAIT;
     fw_cmd(OP_STREAM_OFF, 0, s);
     for (int f = 0; f < FUNC_N; f++)
-      if (random_stream[f] == s) fw_cmd(OP_UNLOCK, f);
+      if (random_stream[f] == s) random_unlock_by(f, deadline);
     wait_zeroize();
     stream_up(s);
     random_tx_set[s] = 0;

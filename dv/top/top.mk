@@ -175,10 +175,13 @@ TOP_TESTS += test-$(word 1,$(1))
 endef
 $(foreach case,$(TOP_CASES),$(eval $(call top_case,$(subst :, ,$(case)))))
 
-# The random test with the events whose outcome the design still gets wrong
+# The random test with the events whose outcome the design still gets wrong.
+# Its seed draws ten stream failures, and UNLOCK may wait out a completion
+# timeout and orphan hold of about 165,000 cycles after each, so the limit
+# covers those waits on top of four passing runs of 70,000 cycles.
 .PHONY: test-top-random-events
 test-top-random-events: $(TOP_BUILD)/small/Vtb
-	$(call top_run,top-random-small,small,24,150000) \
+	$(call top_run,top-random-small,small,24,1950000) \
 	    +random_kinds=tag_failure,counter_mismatch,locked_write,flr_locked,flr_unlocked,link_reset
 TOP_TESTS += test-top-random-events
 
