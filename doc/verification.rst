@@ -91,7 +91,8 @@ top-counter-max, top-counter-queue             Counters at their maximum and exh
 top-review                                     Cases of the design review table
 top-random, top-random-2                       Random traffic of every function and stream, both key
                                                sets, key loads, KEYSET, error completions, MMIO
-                                               SLVERR and ``rst``, at least 10,000 TLPs each way
+                                               SLVERR and ``rst``, at least 10,000 TLPs on the two
+                                               links together
 top-random-small                               The same random test in the small build
 top-random-events                              The random test with stream failures, locked-field
                                                writes, FLR and ``link_reset``
@@ -160,6 +161,24 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   20 bytes, a read, or a completion without data (UR status). The test fails
   on any beat refused while the credits allow it to be offered, and on a pair
   with a completion that it never sent.
+
+The random tests are shaped by the rules below.
+
+- A run is a sequence of epochs of 160 operations. At most one event is
+  drawn in an epoch, and key loads and the repair of what the event broke
+  happen between epochs, with the link idle. Every epoch ends with IF_STATUS
+  of every function, STREAM_STATUS of every stream and IRQ_STATUS bits 3, 4
+  and 7 compared with the model.
+- A failed stream drops the later completions of its reads, whose tags then
+  retire only after the completion timeout and the orphan hold. UNLOCK of a
+  function of the stream may therefore wait up to 2 x 1.25 x 2^16 cycles
+  plus 1,024 from the last beat of the failing TLP, since the specification
+  bounds the hold only from below and the test takes it as long as the
+  timeout. Every other command must end within 20,000 polls of CMD_STATUS,
+  about 60,000 cycles.
+- The watchdog of top-random-events covers that wait after each of the ten
+  stream failures of its seed, on top of four passing runs, because a wait
+  that the specification allows must not stop the test.
 
 5 Cover points
 ==============
