@@ -175,6 +175,10 @@ class Environment:
             self.switch.pop((s, sub), None)
 
     def tx_key_set_check(self, prefix):
+        # A beat taken at m_tx by the edge at which link_reset is first seen
+        # left under the key set it had before the reset cleared it
+        if self.now <= getattr(self, "link_reset_at", -2) + 1:
+            return
         s, sub, ks = prefix["stream"], prefix["sub"], prefix["key_set"]
         current = self.ep.tx_set[s]
         pending = self.switch.get((s, sub))
