@@ -29,6 +29,15 @@ int random_repair[FUNC_N];
 // names
 string random_kinds[$];
 
+// A failed stream drops the later completions of its reads, so their tags may
+// retire only after the completion timeout and the orphan hold. The hold has no
+// upper bound of its own and is taken as long as the longest timeout.
+localparam longint RANDOM_TIMEOUT_MAX = 5 * 2 ** 14;
+localparam longint RANDOM_ORPHAN_WAIT = 2 * RANDOM_TIMEOUT_MAX + 1024;
+
+// IRQ_STATUS bits of ERROR entry, stream failure and link_reset
+localparam logic [31:0] RANDOM_IRQ_MASK = 32'h98;
+
 // ----------------------------------------------------------------------------
 // Bring-up
 // ----------------------------------------------------------------------------
@@ -237,14 +246,32 @@ task automatic random_event(output string kind);
   random_events[kind]++;
 endtask
 
+// UNLOCK of a function whose orphaned tags may hold it until the deadline,
+// and for the usual command time after that
+task automatic random_unlock_by(input int func, input longint unsigned deadline);
+  logic [31:0] status;
+  int polls;
+  fw_cmd_issue(OP_UNLOCK, func);
+  polls = 0;
+  do begin
+    apb_read(REG_CMD_STATUS, status);
+    if (cycle >= deadline) polls++;
+  end while (status[0] && polls < 20000);
+  fw_cmd_wait(1);
+endtask
+
 // Streams that failed come back on new keys, and functions sent to ERROR or
 // reset come back as they were
 task automatic random_repair_all();
   for (int s = 0; s < STREAM_N; s++) begin
+    string failed_at;
+    longint unsigned deadline;
     if (!random_broken[s]) continue;
+    failed_at = py($sformatf("fail_cycle %0d", s));
+    deadline = (failed_at == "none" ? cycle : longint'(failed_at.atoi())) + RANDOM_ORPHAN_WAIT;
     fw_cmd(OP_STREAM_OFF, 0, s);
     for (int f = 0; f < FUNC_N; f++)
-      if (random_stream[f] == s) fw_cmd(OP_UNLOCK, f);
+      if (random_stream[f] == s) random_unlock_by(f, deadline);
     wait_zeroize();
     stream_up(s);
     random_tx_set[s] = 0;
@@ -317,6 +344,8 @@ task automatic random_epoch(input int ops, input bit with_event, output string k
   u_dma.r_ready_pct = $urandom_range(40, 100);
   u_dma.b_ready_pct = $urandom_range(40, 100);
   u_dma.w_gap_pct = $urandom_range(20);
+  apb_write(REG_IRQ_STATUS, RANDOM_IRQ_MASK);
+  void'(py("irq_events clear"));
   for (int n = 0; n < ops; n++) begin
     random_op();
     if (n == switch_at && kind != "link_reset" && kind != "rst") random_switch();
@@ -327,8 +356,13 @@ task automatic random_epoch(input int ops, input bit with_event, output string k
 endtask
 
 task automatic random_check_all();
+  logic [31:0] irq_status;
   for (int f = 0; f < FUNC_N; f++) check_if_status(f);
   for (int s = 0; s < STREAM_N; s++) check_stream_status(s);
+  apb_read(REG_IRQ_STATUS, irq_status);
+  check((irq_status & RANDOM_IRQ_MASK) == py("irq_events").atoi(),
+        $sformatf("IRQ_STATUS is %08x, expected %s in bits 3, 4 and 7", irq_status,
+                  py("irq_events")));
 endtask
 
 // The run ends once both links together have carried the TLP floor

@@ -252,6 +252,7 @@ def _cpl_cuts(args):
 
 
 def _link_reset(args):
+    env.link_reset_at = env.now
     env.ep.link_reset()
     for s in range(env.p.stream_n):
         env.stream_cleared(s)
@@ -332,6 +333,20 @@ def _timeout(args):
     return "ok"
 
 
+def _fail_cycle(args):
+    """Cycle of the last beat of the TLP that failed a receive stream."""
+    cycle = env.fail_cycle.get(_int(args[0]))
+    return "none" if cycle is None else "%d" % cycle
+
+
+def _irq_events(args):
+    """IRQ_STATUS bits 3, 4 and 7 as the model has them, cleared when asked."""
+    value = env.ep.irq_events
+    if args and args[0] == "clear":
+        env.ep.irq_events = 0
+    return "%d" % value
+
+
 def _aer_event(args):
     """IRQ_STATUS bit 9 as the model has it, cleared when asked."""
     value = int(env.ep.aer_event)
@@ -359,11 +374,13 @@ def _rx_race_lost(args):
 
 
 COMMANDS = {
+    "fail_cycle": _fail_cycle,
     "random_kinds": lambda a: " ".join(RANDOM_KINDS),
     "keyset_settled": _keyset_settled,
     "tx_fail": _tx_fail,
     "rx_race_lost": _rx_race_lost,
     "aer_event": _aer_event,
+    "irq_events": _irq_events,
     "timeout": _timeout,
     "msix": _msix,
     "msix_seen": lambda a: "%d" % getattr(env, "msix_seen", 0),

@@ -72,6 +72,8 @@ class Environment:
         self.failed_reused = set()
         self.tx_gens = {}
         self.tx_used = set()
+        self.fail_ident = {}
+        self.fail_cycle = {}
 
     # ------------------------------------------------------------------------
     # Checking
@@ -111,6 +113,8 @@ class Environment:
 
     def stream_cleared(self, s):
         self.exhausted.discard(s)
+        self.fail_ident.pop(s, None)
+        self.fail_cycle.pop(s, None)
         for sub in range(3):
             for ks in range(2):
                 self.host_ctr.pop((s, sub, ks), None)
@@ -171,6 +175,10 @@ class Environment:
             self.switch.pop((s, sub), None)
 
     def tx_key_set_check(self, prefix):
+        # A beat taken at m_tx by the edge at which link_reset is first seen
+        # left under the key set it had before the reset cleared it
+        if self.now <= getattr(self, "link_reset_at", -2) + 1:
+            return
         s, sub, ks = prefix["stream"], prefix["sub"], prefix["key_set"]
         current = self.ep.tx_set[s]
         pending = self.switch.get((s, sub))
@@ -271,6 +279,7 @@ class Environment:
                             "by_write": by_write}
         if disp.stream_fail is not None:
             self.stream_failed(disp.stream_fail[0])
+            self.fail_ident[disp.stream_fail[0]] = ident
         if disp.reason == "tag failure" and tlps.kind(disp.tlp) in ("cpl", "cpld"):
             entry = self.dma_mrd_by_tag.get(disp.tlp.tag)
             if entry is not None:
@@ -315,6 +324,9 @@ class Environment:
             return None
         self.in_link = max(self.in_link - 1, 0)
         self.sent[ident]["last"] = cycle
+        for s, failing in self.fail_ident.items():
+            if failing == ident:
+                self.fail_cycle[s] = cycle
         for f in self.sent[ident]["fenced"]:
             self.fence_cycle[f] = cycle + 8
         if self.sent[ident]["by_write"]:
@@ -624,6 +636,9 @@ class Environment:
             self.mmio_writes.pop(0)
             self.mmio_b_done += 1
         exp = self.mmio_writes.pop(0)
+        self.check("passed_by" not in exp or (func, addr) != (exp["func"], exp["addr"]),
+                   "MMIO write at %#x function %d after DMA read data at %#x that waited for it"
+                   % (addr, func, exp.get("passed_by", 0)))
         if exp.get("optional") and (func, addr) != (exp["func"], exp["addr"]):
             self.check(False, "unexpected MMIO write at %#x function %d after a fence"
                        % (addr, func))
@@ -1179,6 +1194,7 @@ class Environment:
             return
         if not int(tlp.attr) & 2:
             mrd["pseq"] = self.posted_delivered
+            mrd["pseq_ident"] = disp.ident
         mrd["got"] = mrd.get("got", 0) + len(tlp.data)
 
     def log_unexpected(self, func, header):
@@ -1251,9 +1267,16 @@ class Environment:
                 self.check(resp == RESP_SLVERR and data == 0, "failed read beat resp %d" % resp)
             elif self.check(mrd.get("data") is not None,
                             "DMA R beat before its MRd left (ID %d)" % ident):
-                self.check(self.mmio_b_done >= mrd.get("pseq", 0),
+                # A posted write of a fenced function that is still listed may
+                # have been dropped, which counts as finished. Should it reach AXI
+                # later, the read data has passed it.
+                dropped = [e for e in self.mmio_writes if e.get("optional")
+                           and e["ident"] < mrd.get("pseq_ident", 0)]
+                self.check(self.mmio_b_done + len(dropped) >= mrd.get("pseq", 0),
                            "DMA read data passed a posted write (B %d of %d)"
                            % (self.mmio_b_done, mrd.get("pseq", 0)))
+                for entry in dropped:
+                    entry["passed_by"] = lo
                 off = lo - mrd["addr"]
                 if off < bb and not mrd.get("released") and "last_ident" in mrd:
                     mrd["released"] = True
