@@ -147,10 +147,10 @@ by tens of picoseconds.
 |---|---|---|---|---|
 | spk_gcm | +178 | 727,578 | 46 | GHASH schedule line to the GHASH sum |
 | spk_key_store | +124 | 58,538 | 92 | key load power register to the wide register |
-| spk_rx_parser | +128 | 9,452 | 0 | active flag to the error header register |
-| spk_rx_router | +198 | 17,879 | 0 | router ready input to the input quiet register |
-| spk_rx_stream | +104 | 67,887 | 34 | skid valid flag to the open tag of the beat decode |
-| spk_tx_stream | +103 | 100,501 | 26 | completion header FIFO bypass to the arbiter's used register |
+| spk_rx_parser | +132 | 9,455 | 0 | received data to the error flag register |
+| spk_rx_router | +101 | 18,088 | 0 | interface state input to the held completion data |
+| spk_rx_stream | +124 | 80,199 | 40 | router header input to the open tag of the beat decode |
+| spk_tx_stream | +153 | 107,644 | 26 | output FIFO write pointer to its bypass register |
 | spk_dma | +119 | 90,130 | 16 | completion tag input to the release R count |
 | spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory |
 | spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port |
