@@ -1922,6 +1922,31 @@ none of them, so it runs at one beat per cycle with two starts per beat.
   can leave more than one row to hold.
 - The first TLP's frame is cut short inside its message.
 
+The DMA unit counts the completions that have claimed rows and wait for their
+verdicts, and a completion that fits its tag must never find that count full.
+A claimed completion carries at least one row, so at most one of them ends in
+any beat. When a completion is looked up, its own last beat and that of
+every earlier claimed completion still without its verdict are in the places
+below. A register holds at most one such beat, and the GCM takes at most one
+per cycle. The count is sized to their sum.
+
+==========================================  =======  =======
+Place of the last beat                      Large    Small
+==========================================  =======  =======
+Not yet past the lookup                     1        1
+Router stage register and output register   2        2
+Engine skid register and stage 1            2        2
+Taken by the GCM, verdict not yet reported  18       20
+Claims counted at most                      23       25
+==========================================  =======  =======
+
+The GCM row holds the GCM latency, the tag delay and the verdict register of
+section 12.1. The verdict queue adds nothing to it, because it takes at most
+one end record per cycle and each record leaves within the tag delay of its
+last beat. Backpressure anywhere on the path stops the lookup at the router
+while these places are full, so it never raises the count. Two completion
+starts in one beat are looked up in two cycles.
+
 13 MSI-X, error reporting and DOE
 =================================
 
