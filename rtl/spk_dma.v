@@ -14,6 +14,7 @@ module spk_dma #(
     parameter STREAM_W    = `SPK_STREAM_W,
     parameter TAG_N       = `SPK_TAG_N,
     parameter TAG_W       = `SPK_TAG_W,
+    parameter LANES       = `SPK_LANES,
     parameter CPL_TIMEOUT = 65536
 ) (
     input wire clk,
@@ -308,6 +309,7 @@ module spk_dma #(
       .STREAM_W   (STREAM_W),
       .TAG_N      (TAG_N),
       .TAG_W      (TAG_W),
+      .LANES      (LANES),
       .CPL_TIMEOUT(CPL_TIMEOUT)
   ) u_tags (
       .clk               (clk),

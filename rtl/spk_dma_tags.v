@@ -10,8 +10,8 @@ module spk_dma_tags #(
     parameter STREAM_W    = `SPK_STREAM_W,
     parameter TAG_N       = `SPK_TAG_N,
     parameter TAG_W       = `SPK_TAG_W,
+    parameter LANES       = `SPK_LANES,
     parameter CPL_TIMEOUT = 65536,
-    parameter CLAIM_N     = 32,
     parameter EPOCH_N     = 8
 ) (
     input wire clk,
@@ -97,6 +97,17 @@ module spk_dma_tags #(
   localparam CNT_W = SLOT_W + 1;
   localparam LEFT_W = 8;
   localparam DW_SHIFT = ROW_SHIFT - 2;
+
+  // A claimed completion carries at least one row, so at most one claim ends
+  // in a beat. Its last beat is still ahead of the GCM in one of CLAIM_AHEAD
+  // places (before the lookup, the router stage and output registers, the
+  // engine skid and stage 1), or was taken by the GCM at most VERDICT_LAT
+  // cycles before its verdict, which the verdict queue does not delay.
+  localparam GCM_LAT = 15;
+  localparam TAG_GAP = (LANES >= 4) ? 2 : 4;
+  localparam VERDICT_LAT = GCM_LAT + TAG_GAP + 1;
+  localparam CLAIM_AHEAD = 5;
+  localparam CLAIM_N = CLAIM_AHEAD + VERDICT_LAT;
   localparam CLAIM_W = $clog2(CLAIM_N);
   localparam EPOCH_W = $clog2(EPOCH_N);
 

@@ -988,6 +988,7 @@ module spk_top #(
       .STREAM_W(STREAM_W),
       .TAG_N(TAG_N),
       .TAG_W(TAG_W),
+      .LANES(LANES),
       .CPL_TIMEOUT(CPL_TIMEOUT)
   ) u_dma (
       .clk                 (clk),

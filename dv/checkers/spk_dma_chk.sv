@@ -88,6 +88,8 @@ module spk_dma_chk #(
     input logic [       2:0] rd_np_count,
     input logic [       3:0] rel_r_count,
     input logic [       6:0] claim_count,
+    input logic              claim_fits,
+    input logic              claim_room,
     input logic [       4:0] epoch_count
 );
 
@@ -188,8 +190,10 @@ module spk_dma_chk #(
   assert property (@(posedge clk) disable iff (rst) rd_np_count <= 2);
   a_rel_r :
   assert property (@(posedge clk) disable iff (rst) rel_r_count <= 4);
-  a_claim :
-  assert property (@(posedge clk) disable iff (rst) claim_count <= 32);
+  // The claim count is sized to the receive path, so a completion that fits
+  // its tag never finds it full and is never lost at the lookup.
+  a_claim_room :
+  assert property (@(posedge clk) disable iff (rst) claim_fits |-> claim_room);
   a_epoch :
   assert property (@(posedge clk) disable iff (rst) epoch_count <= 8);
   a_claim_verdict :
@@ -437,5 +441,7 @@ bind spk_dma spk_dma_chk #(
     .rd_np_count        ({1'b0, u_rd_req.np_count_reg}),
     .rel_r_count        (4'(u_rel.r_count_reg)),
     .claim_count        (7'(u_tags.claim_count_reg)),
+    .claim_fits         (u_tags.lk_fits && !u_tags.lk_orphan),
+    .claim_room         (u_tags.claim_room),
     .epoch_count        (5'(u_tags.u_order.epoch_count_reg))
 );
