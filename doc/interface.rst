@@ -642,7 +642,8 @@ PCI_EXP_DEVCAP                  0x10008021: Max_Payload 256 bytes, Extended Tag,
                                 Role-Based Error Reporting, FLR
 PCI_EXP_DEVCTL                  Bits [14:0] RW. BCR_FLR (Initiate FLR) writes 1 and
                                 reads 0. PHANTOM and AUX_PME are stored with no
-                                effect. Reset value 0x2910 (RELAX_EN, EXT_TAG,
+                                effect, and so is RELAX_EN, because requests carry
+                                Attr zero. Reset value 0x2910 (RELAX_EN, EXT_TAG,
                                 NOSNOOP_EN, READRQ 512 bytes, PAYLOAD 128 bytes)
 PCI_EXP_DEVSTA                  NFED, FED, URD RW1C, from the error unit. CED 0.
                                 TRPND is 1 while the function has read tags

@@ -64,10 +64,6 @@ module spk_dma #(
     input wire [  FUNC_N-1:0] cfg_bm_en,
     input wire [3*FUNC_N-1:0] cfg_mps,
     input wire [3*FUNC_N-1:0] cfg_mrrs,
-    // verilator lint_off UNUSEDSIGNAL
-    // Requests carry Attr zero, so Relaxed Ordering is never set.
-    input wire [  FUNC_N-1:0] cfg_relaxed_en,
-    // verilator lint_on UNUSEDSIGNAL
 
     // interface state
     input wire [`SPK_IF_W*FUNC_N-1:0] if_state,

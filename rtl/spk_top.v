@@ -570,17 +570,18 @@ module spk_top #(
   // Outputs with no consumer
   // --------------------------------------------------------------------------
   // The receive side never discards late, so it needs no H. The spare DMA
-  // queue outputs and the command busy flag are left unread.
+  // queue outputs and the command busy flag are left unread. Requests carry
+  // Attr zero, so the Relaxed Ordering enable of Device Control has no reader.
   wire dma_np_tx_data_ready;
   wire unused_outputs;
 
   assign dma_np_tx_data_ready = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  assign unused_outputs = &{1'b0, cmd_busy, dma_p_tx_tag_report, dma_np_tx_data,
-                            dma_np_tx_data_valid, dma_np_tx_data_last, txg_out_beat_aad_mask,
-                            txg_out_beat_text_mask, txg_out_beat_sop, txg_out_beat_sop_byte,
-                            rxg_tag_h};
+  assign unused_outputs = &{1'b0, cmd_busy, cfg_relaxed_en, dma_p_tx_tag_report,
+                            dma_np_tx_data, dma_np_tx_data_valid, dma_np_tx_data_last,
+                            txg_out_beat_aad_mask, txg_out_beat_text_mask, txg_out_beat_sop,
+                            txg_out_beat_sop_byte, rxg_tag_h};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
@@ -1029,7 +1030,6 @@ module spk_top #(
       .cfg_bm_en           (cfg_bm_en),
       .cfg_mps             (cfg_mps),
       .cfg_mrrs            (cfg_mrrs),
-      .cfg_relaxed_en      (cfg_relaxed_en),
       .if_state            (if_state),
       .if_bound            (if_bound),
       .if_stream           (if_stream),

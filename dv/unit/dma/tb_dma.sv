@@ -71,7 +71,7 @@ module tb_dma;
   logic wlast, wvalid, wready, bvalid, bready, rlast, rvalid, rready;
 
   logic [7:0] cfg_bus;
-  logic [FUNC_N-1:0] cfg_bm_en, cfg_relaxed_en;
+  logic [FUNC_N-1:0] cfg_bm_en, host_relaxed;
   logic [3*FUNC_N-1:0] cfg_mps, cfg_mrrs;
   logic [2*FUNC_N-1:0] if_state;
   logic [FUNC_N-1:0] if_bound, if_fence, if_dma_block;
@@ -174,7 +174,6 @@ module tb_dma;
       .cfg_bm_en           (cfg_bm_en),
       .cfg_mps             (cfg_mps),
       .cfg_mrrs            (cfg_mrrs),
-      .cfg_relaxed_en      (cfg_relaxed_en),
       .if_state            (if_state),
       .if_bound            (if_bound),
       .if_stream           (if_stream),
@@ -493,9 +492,9 @@ module tb_dma;
         m.addr = cur;
         m.bytes = n;
         m.func = f;
-        // Relaxed Ordering enable must not reach the header. The host still
-        // sets RO on the completions of these functions to cover relaxed release.
-        m.relaxed = cfg_relaxed_en[f];
+        // The MRd carries no attributes. The host still sets RO on the
+        // completions of some functions to cover relaxed release.
+        m.relaxed = host_relaxed[f];
         exp_mrd.push_back(m);
         cur += n;
         left -= n;
@@ -1268,7 +1267,7 @@ module tb_dma;
     for (int f = 0; f < FUNC_N; f++) begin
       cfg_mps[3*f+:3]   = 3'($urandom_range(0, 1));
       cfg_mrrs[3*f+:3]  = 3'(f % 4 == 3 ? 5 : f % 3);
-      cfg_relaxed_en[f] = $urandom_range(0, 1);
+      host_relaxed[f]   = $urandom_range(0, 1);
       if (f % 2 == 1) begin
         if_bound[f] = 1'b1;
         if_stream[STREAM_W*f+:STREAM_W] = STREAM_W'(f);
