@@ -557,7 +557,9 @@ specification found the case below.
      - A verdict that need not wait leaves an earlier wait of its read and
        its epoch in place. Only the turn of that epoch clears it
        (specification section 10.1).
-     - No test reaches the case yet, because every completion of one read
-       carries the same Relaxed Ordering bit in the DMA unit test and in the
-       model's host. ``make test-dma`` passes with the change.
+     - ``make test-dma`` (relaxed_after_strict, with the posted-write count
+       held at 4 and both completions after the fifth write, no R beat until
+       the count reaches 5). The model's host gives every completion of one
+       read the same Relaxed Ordering bit, so no top-level test reaches the
+       case.
 

@@ -894,6 +894,14 @@ module tb_dma;
   int last_cpl_cycle[int];
   bit verdict_after_rows = 0;
   int fail_last_bytes = 0;
+  bit seq_hold = 0;
+  int relaxed_plan[$];
+  int verdicts_given = 0;
+
+  // A read waits for the posted writes of every completion without RO
+  // (specification section 10.1), so its latest strict pseq is kept.
+  bit read_strict[int];
+  int read_pseq[int];
 
   // lookups for a tag whose MRd has not left yet
   typedef struct {
@@ -949,13 +957,15 @@ module tb_dma;
       wr_time_q.delete();
       wr_seq = wr_done;
       vd_q.delete();
+      read_strict.delete();
+      read_pseq.delete();
       foreach (req[i]) req[i].active = 0;
       cb_wr_valid <= 1'b0;
       cv_valid <= 1'b0;
     end else if (!rst) begin
       // posted ordering counters
-      if ($urandom_range(0, 9) == 0) p_rx_seq++;
-      if (16'(p_rx_seq - done_seq) != 0 && $urandom_range(0, 99) < done_pct)
+      if ($urandom_range(0, 9) == 0 && !seq_hold) p_rx_seq++;
+      if (16'(p_rx_seq - done_seq) != 0 && $urandom_range(0, 99) < done_pct && !seq_hold)
         done_seq <= done_seq + 1'b1;
 
       // result of the lookup two edges back
@@ -988,7 +998,7 @@ module tb_dma;
           v.tag = r.tag;
           v.ok = !l.fail;
           v.pseq = l.pseq;
-          v.relaxed = r.relaxed;
+          v.relaxed = (relaxed_plan.size() > 0) ? relaxed_plan.pop_front() : r.relaxed;
           v.ri = l.ri;
           v.last = (l.offset + l.bytes == r.bytes);
           v.wr_seq = wr_seq;
@@ -1154,17 +1164,24 @@ module tb_dma;
           cycle >= vd_q[0].not_before) begin
         automatic verdict_t v = vd_q.pop_front();
         automatic req_t r = req[v.ri];
+        verdicts_given++;
         cv_valid <= 1'b1;
         cv_tag <= v.tag[TAG_W-1:0];
         cv_ok <= v.ok;
         cv_fail <= !v.ok;
         cv_pseq <= 16'(v.pseq);
         cv_relaxed <= v.relaxed;
+        if (v.ok && !v.relaxed) begin
+          read_strict[v.ri] = 1;
+          read_pseq[v.ri]   = v.pseq;
+        end
         if (v.last && !r.failed) begin
           for (int o = 0; o < r.bytes; o += BYTES) begin
-            order_seq[r.addr+o] = v.pseq;
-            order_relaxed[r.addr+o] = v.relaxed;
+            order_seq[r.addr+o] = read_strict.exists(v.ri) ? read_pseq[v.ri] : v.pseq;
+            order_relaxed[r.addr+o] = !read_strict.exists(v.ri);
           end
+          read_strict.delete(v.ri);
+          read_pseq.delete(v.ri);
           rel_cycle[r.addr] = cycle;
         end
       end
@@ -1698,6 +1715,44 @@ module tb_dma;
     done_pct = 3;
     traffic(60, 8);
     wait_idle(100000);
+    end_case();
+
+    // ------------------------------------------------------------------
+    // One read of two completions, both received after five posted writes
+    // with four B responses returned. The first has no RO, so the read waits
+    // for the fifth B response although the second sets RO (specification
+    // section 10.1).
+    begin_case("relaxed_after_strict");
+    defaults();
+    wait_idle(5000);
+    while (16'(p_rx_seq) != done_seq) @(posedge clk);
+    begin
+      automatic int r0 = r_beats;
+      automatic int v0 = verdicts_given;
+      automatic int waited = 0;
+      @(negedge clk);
+      seq_hold = 1;
+      p_rx_seq = 5;
+      done_seq = 16'd4;
+      rcb_plan = 64;
+      align_bytes = 128;
+      relaxed_plan.push_back(0);
+      relaxed_plan.push_back(1);
+      add_read(10, 2, 128 / BYTES, 0, 0);
+      while (verdicts_given - v0 < 2 && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (verdicts_given - v0 != 2) error("the two verdicts were not given");
+      repeat (100) @(posedge clk);
+      if (r_beats != r0) error($sformatf("%0d R beats with done_seq 4", r_beats - r0));
+      @(negedge clk);
+      done_seq = 16'd5;
+      wait_idle(2000);
+      if (r_beats - r0 != 128 / BYTES) error($sformatf("%0d R beats after done_seq 5", r_beats - r0));
+      seq_hold = 0;
+      relaxed_plan.delete();
+    end
     end_case();
 
     // ------------------------------------------------------------------
