@@ -535,7 +535,8 @@ against the reference model.
 ===========================
 
 A reading of the DMA read release against sections 8.2 and 10.1 of the
-specification found the case below.
+specification, and of the completion lookup against sections 8.2 and 12.4,
+found the cases below.
 
 .. list-table::
    :header-rows: 1
@@ -562,4 +563,21 @@ specification found the case below.
        the count reaches 5). The model's host gives every completion of one
        read the same Relaxed Ordering bit, so no top-level test reaches the
        case.
+   * - 2
+     - The count of claimed completions waiting for their verdicts had a
+       limit of 32 in both builds, set without counting the receive path. A
+       completion that fit its tag but met a full count was neither claimed
+       nor counted, so a good completion would have been lost without a log
+       and its read would have timed out. The count of the path gives at most
+       23 claims in the large build and 25 in the small, so the limit was not
+       reached, but nothing showed it.
+     - low
+     - The limit is that count, derived from the build (specification
+       section 12.4), and the bound checker asserts that a completion that
+       fits its tag never meets a full count.
+     - The assertion ``a_claim_room`` in ``make test-dma`` and in every
+       top-level test. ``make test-top-perf-cpl`` (completions at full rate),
+       ``make test-top-cpl-split`` and ``make test-top-stream`` pass.
+       ``make test-top-rx-mixed`` fails only on its listed refused beats, and
+       every byte on AXI matches the model.
 
