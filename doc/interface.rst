@@ -644,7 +644,8 @@ PCI_EXP_DEVCAP                  0x10008021: Max_Payload 256 bytes, Extended Tag,
                                 Role-Based Error Reporting, FLR
 PCI_EXP_DEVCTL                  Bits [14:0] RW. BCR_FLR (Initiate FLR) writes 1 and
                                 reads 0. PHANTOM and AUX_PME are stored with no
-                                effect. Reset value 0x2910 (RELAX_EN, EXT_TAG,
+                                effect, and so is RELAX_EN, because requests carry
+                                Attr zero. Reset value 0x2910 (RELAX_EN, EXT_TAG,
                                 NOSNOOP_EN, READRQ 512 bytes, PAYLOAD 128 bytes)
 PCI_EXP_DEVSTA                  NFED, FED, URD RW1C, from the error unit. CED 0.
                                 TRPND is 1 while the function has read tags
@@ -1991,6 +1992,31 @@ beat. Mixed traffic of completions, posted writes and reads of 4 to 256
 bytes at full rate then had about one beat in ten refused within the
 credits, most of them where a completion without data, a read request or a
 short write in the clear followed the end of another TLP in the same beat.
+
+The DMA unit counts the completions that have claimed rows and wait for their
+verdicts, and a completion that fits its tag must never find that count full.
+A claimed completion carries at least one row, so at most one of them ends in
+any beat. When a completion is looked up, its own last beat and that of
+every earlier claimed completion still without its verdict are in the places
+below. A register holds at most one such beat, and the GCM takes at most one
+per cycle. The count is sized to their sum.
+
+==========================================  =======  =======
+Place of the last beat                      Large    Small
+==========================================  =======  =======
+Not yet past the lookup                     1        1
+Router stage register and output register   2        2
+Engine skid register and stage 1            2        2
+Taken by the GCM, verdict not yet reported  18       20
+Claims counted at most                      23       25
+==========================================  =======  =======
+
+The GCM row holds the GCM latency, the tag delay and the verdict register of
+section 12.1. The verdict queue adds nothing to it, because it takes at most
+one end record per cycle and each record leaves within the tag delay of its
+last beat. Backpressure anywhere on the path stops the lookup at the router
+while these places are full, so it never raises the count. Two completion
+starts in one beat are looked up in two cycles.
 
 13 MSI-X, error reporting and DOE
 =================================

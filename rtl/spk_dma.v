@@ -14,6 +14,7 @@ module spk_dma #(
     parameter STREAM_W    = `SPK_STREAM_W,
     parameter TAG_N       = `SPK_TAG_N,
     parameter TAG_W       = `SPK_TAG_W,
+    parameter LANES       = `SPK_LANES,
     parameter CPL_TIMEOUT = 65536
 ) (
     input wire clk,
@@ -63,10 +64,6 @@ module spk_dma #(
     input wire [  FUNC_N-1:0] cfg_bm_en,
     input wire [3*FUNC_N-1:0] cfg_mps,
     input wire [3*FUNC_N-1:0] cfg_mrrs,
-    // verilator lint_off UNUSEDSIGNAL
-    // Requests carry Attr zero, so Relaxed Ordering is never set.
-    input wire [  FUNC_N-1:0] cfg_relaxed_en,
-    // verilator lint_on UNUSEDSIGNAL
 
     // interface state
     input wire [`SPK_IF_W*FUNC_N-1:0] if_state,
@@ -308,6 +305,7 @@ module spk_dma #(
       .STREAM_W   (STREAM_W),
       .TAG_N      (TAG_N),
       .TAG_W      (TAG_W),
+      .LANES      (LANES),
       .CPL_TIMEOUT(CPL_TIMEOUT)
   ) u_tags (
       .clk               (clk),
