@@ -18,6 +18,7 @@ module spk_rx_stream_fifo2 #(
 );
 
   localparam PTR_W = $clog2(DEPTH);
+  localparam MEM_N = 1 << PTR_W;
   localparam CNT_W = $clog2(DEPTH + 1);
   localparam integer LAST_INDEX = DEPTH - 1;
   localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
@@ -36,7 +37,9 @@ module spk_rx_stream_fifo2 #(
   reg  [CNT_W-1:0] count_reg;
   reg  [PTR_W-1:0] wr_ptr_reg;
   reg  [PTR_W-1:0] rd_ptr_reg;
-  reg  [WIDTH-1:0] mem_reg    [0:DEPTH-1];
+  // The array is a power of two deep, so no pointer value reads past its
+  // end. Entries from DEPTH up are never written.
+  reg  [WIDTH-1:0] mem_reg    [0:MEM_N-1];
 
   wire             do_pop = pop && (count_reg != {CNT_W{1'b0}});
   wire [      1:0] pushes = {1'b0, push} + {1'b0, push2};

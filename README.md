@@ -204,8 +204,8 @@ MSI-X unit's two transmit sources are held idle in the transmit proofs.
 | A locked field never changes while its interface is CONFIG_LOCKED or RUN | {F1} | unbounded |
 | No TLP of a bound function leaves unencrypted | {F2} | 18 |
 | No byte of a TLP that failed its tag reaches AXI | {F3} | 12 |
-| No key and counter pair transmits twice | {F4} | 15 |
-| Every read tag retires exactly once | {F5} | 42 |
+| No key and counter pair transmits twice | {F4} | unbounded (k-induction) |
+| Every read tag retires exactly once | {F5} | unbounded |
 
 ## Known issues
 
@@ -220,59 +220,63 @@ Failing tests:
 
 Missed targets:
 
-- Receive at full rate with two starts per beat: a beat whose two TLPs both
-  end in it, which only a clear TLP of at most eight DWs in segment 1 can do,
-  still takes two cycles, because the verdict takes one end record per GCM
-  beat. So does a beat whose segment 1 holds the head of a clear completion
-  that fills a row, or whose first frame is cut short (specification section
-  12.4). Stream traffic is taken at one beat per cycle.
-- Receive idle beats with 256-byte posted writes: 85.5%, because the 64-bit
-  MMIO master drains 8 bytes a cycle while posted writes arrive at 51
+- Receive at full rate with two starts per beat, after two attempts: a beat
+  that starts two completions takes two cycles, because the router looks up
+  one completion a cycle in the DMA tag table (test-top-rx-mixed: {RXMIXEDMISS}).
+  A beat whose segment 1 holds a stream TLP or a clear TLP with completion
+  data beside the end of another TLP, a clear completion head in segment 1
+  that fills a row, or a frame cut short, also takes two cycles
+  (specification section 12.4). Stream traffic and the reads of the block's
+  own DMA are taken at one beat per cycle.
+- Receive idle beats with 256-byte posted writes: {RXIDLE}, because the
+  64-bit MMIO master drains 8 bytes a cycle while posted writes arrive at 51
   (specification section 12.3).
-- Synthesis, after two attempts: spk_msix_err at +51 ps, spk_gcm at +99 ps,
-  spk_tx_stream at +49 ps, spk_rx_stream at +2 ps, spk_dma at +21 ps and
-  spk_cfg at +10 ps, against the 100 ps margin. spk_cfg's worst path runs
-  from port to port through the write filter and needs a register stage
-  between the router and the filter. spk_top was at -22 ps on an
-  intermediate RTL and has not been synthesized on this release's RTL.
-- `make pnr` fails. The transmit GCM misses hold at BC by 2.7 ps and its
-  equivalence check gave no answer, a second run failed in global routing
-  with the unread register files kept, and a third with a wider macro halo
-  has not run to the end. The receive GCM, the small key store and the small
-  top are synthesized only. The small key store is larger than a GCM because
-  its 46 arrays of exactly 4,096 bits map to registers, not to RAM macros.
+- Synthesis, after two attempts: spk_top of the large build at +78 ps
+  against the 100 ps margin, its worst path from the receive parser's start
+  flags to the DMA release count across unit boundaries. Every unit meets the
+  margin.
+- `make pnr` fails. The small key store was not laid out: its 46 arrays of
+  exactly 4,096 bits map to registers rather than RAM macros, which gives
+  731,160 cells. The small top, which takes it as a hard macro, was therefore
+  not laid out either, and the gate-level checks ran on netlists synthesized
+  before this release's RTL.
 - {CITIMEMISS}
-
-Cover points not hit:
-
-- `c_tx_two_starts`: no measured run shows two TLP starts in one transmit
-  beat. It is waived in `dv/coverage/cover_waivers.txt`.
 
 Weaknesses found by tests, probes or reading the design:
 
-- A clear request of an unlocked function that was already past the transmit
-  stage when its function-level reset raised the fence can be first offered
-  at `m_tx` up to about 50 cycles after the fence, past the 8-cycle limit of
-  section 6.3, because only a stream TLP can be turned into a discard TLP at
-  the output. A whole-TLP drop at the first offer is not built.
 - A request whose first beat was offered at `m_tx` before the fence can still
   be taken after the 8-cycle limit while the controller holds ready low,
   because a held beat never changes (section 6.3 says so).
+- Two TLPs that both carry payload in their first beat never share a transmit
+  beat, because the packer reads one payload row a beat (section 9.3).
 - The reference model accepts either outcome for DMA requests in the first 64
   cycles after a fence that a received TLP raised, accepts a fenced write cut
   short with zero strobes, and does not time the transmit fence of a stream
   failure, because section 6.3 bounds only fences from configuration writes.
 - The reference model treats tags held by a timeout, fence or reset as
-  retired, because it does not time them.
+  retired, because it does not time them, and it does not count the bytes of
+  completions dropped on a failed stream toward their tags (section 8.2), so
+  the random test allows an UNLOCK after a stream failure to wait up to two
+  completion timeouts.
+- The reference model lets a TLP taken at `m_tx` in the cycle that
+  `link_reset` rises keep its old key set. The random test checks neither
+  IRQ_STATUS bit 5, the AER registers nor DISCARD_COUNT.
+- Only the DMA unit test sends a read whose completions differ in Relaxed
+  Ordering, because the model's host gives every completion of a read the
+  same bit.
+- The count of completions awaiting their verdicts is sized from the receive
+  path's stages (section 12.4) and checked by an assertion in simulation,
+  not by a proof. The GCM latency it is derived from is a constant of the DMA
+  unit.
 - The DMA unit testbench draws its traffic in an order that depends on the
   simulator's process order, so the coverage build and the plain build run
   different traffic on the same seed.
 - Mutant 37 (a reversed loop step in the release logic) hangs the DMA unit
   simulation in zero simulated time, which the cycle watchdog cannot see, so
   it is waived and never counted as killed.
-- The proofs of every read tag retiring and of no key and counter pair
-  transmitting twice did not decide by induction within their limits, so only
-  their bounded tasks run.
+- The proofs of no unencrypted TLP of a bound function and of no failed
+  byte reaching AXI are bounded (depths 18 and 12).
 - A failing run writes no coverage file, so its coverage is not counted.
 - `spk_top.v` is long because it is wiring. `spk_msix_err_table.v` holds 705
   lines and `spk_tdi.v`, `spk_gcm.v` and `spk_rx_stream_in.v` just over 600.
+{EXTRASEEDS}
