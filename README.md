@@ -110,12 +110,12 @@ unless the small build is named.
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
 | Transmit idle beats, 20,000 256-byte posted writes on 16 streams | {TXIDLE} | at most 5% | `make test-top-perf-posted` |
 | Receive idle beats, 20,000 256-byte posted writes on 16 streams | {RXIDLE} | at most 5% | `make test-top-perf-posted` |
-| Receive idle beats, 20,000 256-byte stream completions | {CPLIDLE} | at most 5% | `make test-top-perf-cpl` |
+| Receive idle beats, 20,000 256-byte stream completions | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-cpl` |
 | Receive stream engine at full rate with two starts per beat, stream posted writes and completions of 4 to 256 bytes, both builds | no beat refused | none refused | `make test-rx_stream-rate` |
-| Mixed receive traffic of 4 to 256 bytes, clear and on streams, two starts per beat in every order | {RXMIXED} | none refused | `make test-top-rx-mixed` |
-| Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each | {EVENTS} | at most 2 | `make test-top-perf-events` |
-| Receive release, posted writes of every size from 4 to 256 bytes and completions of one to four beats, every start | {LATLARGE} | at most 24 | `make test-top-rx-latency` |
-| Receive release, small build, posted writes and completions of one to eight beats, every start | {LATSMALL} | at most 24 | `make test-top-rx-latency-small` |
+| Mixed receive traffic of 4 to 256 bytes, clear and on streams, two starts per beat in every order | 42 of 2,652 beats refused within the credits, each a beat with two completion starts | none refused | `make test-top-rx-mixed` |
+| Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each | 0 cycles on `m_tx` and on `s_rx` for each of the 24 events | at most 2 | `make test-top-perf-events` |
+| Receive release, stream posted writes of every size from 4 to 256 bytes, stream MMIO reads of 4 to 256 bytes and completions of one to four beats, every start | at most 24 cycles: 288 of 292 cases in 23, and 4 in 24 (a 64-byte completion that starts in segment 1) | at most 24 | `make test-top-rx-latency` |
+| Receive release, small build, the same cases with completions of one to eight beats | 23 cycles in all 194 cases | at most 24 | `make test-top-rx-latency-small` |
 | Transmit, last W beat to first TLP beat | within 30 cycles on every write the test times | at most 30 | `make test-top-dma-clear` |
 | No new request at `m_tx` from 8 cycles after a locked-field write, no R data after it | held for a write of each of six filter classes (checker assertions) | | `make test-top-fence-write` |
 | MSI-X requests at full rate on `s_msix` | 600 requests, every MWr counted against the model | none lost | `make test-top-msix-burst` |
@@ -127,7 +127,7 @@ unless the small build is named.
 | Line and branch coverage, total | {COV} | at least 90% each | `make coverage` |
 | Cover points of the test plan | {COVPTS} | every point hit | `make coverage` |
 | `make ci` wall time, clean clone, 8 cores | {CITIME} | 30 minutes | `.ci/run` |
-| Mutants | {MUTANTS} | at most 2 waived | `make mutants` |
+| Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time) | at most 2 waived | `make mutants` |
 | Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
 
 The synthesis figures below are the worst setup slack of the layout estimate
@@ -139,9 +139,14 @@ clock period and the layout constraints stay as they are. Each figure is
 given at the plain constraint (the reported slack plus the margin), so a
 design at +100 ps or more met the shortened clock. Synthesis trades spare
 time for area, so most figures sit just above +100 ps. Every unit meets the
-target, and spk_top misses it by 22 ps. Every design was synthesized on this
-release's RTL, the top on the large build. Figures of repeated runs differ
-by tens of picoseconds.
+target. spk_top misses it: it reached +78 ps before the completion verdict
+queue of the receive stream engine was added, and -162 ps after, because the
+queue's output reaches the DMA release logic in the same cycle. With a path
+that far short, synthesis relaxes its aim for the whole clock. Every design
+was synthesized on this release's RTL, the top on the large build, except
+spk_rx_stream, whose figure predates the last change of its two-push FIFO
+(the array sized to a power of two). Figures of repeated runs differ by tens
+of picoseconds.
 
 | Design | Slack at 2,083 ps (ps) | Cells | Macros | Worst path |
 |---|---|---|---|---|
@@ -151,14 +156,14 @@ by tens of picoseconds.
 | spk_rx_router | +101 | 18,088 | 0 | interface state input to the held completion data |
 | spk_rx_stream | +124 | 80,199 | 40 | router header input to the open tag of the beat decode |
 | spk_tx_stream | +153 | 107,644 | 26 | output FIFO write pointer to its bypass register |
-| spk_dma | +119 | 90,130 | 16 | completion tag input to the release R count |
+| spk_dma | +108 | 90,295 | 16 | verdict tag input to the release head |
 | spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory |
 | spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port |
 | spk_tdi | +336 | 10,660 | 0 | active flags to the fence register |
 | spk_apb | +804 | 2,321 | 0 | APB address to the key data register |
 | spk_msix_err | +111 | 94,392 | 12 | AER event kind to the AER log |
 | spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable |
-| spk_top, large build | +78 | 1,882,414 | 281 | receive GCM issue index to the issued key stream register (timing of the whole across the separately built modules) |
+| spk_top, large build | -162 | 1,909,059 | 287 | read pointer of the receive stream engine's completion verdict queue to the DMA release count, across the two units |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
@@ -197,15 +202,18 @@ change of the layout flow (unread RAM macros kept).
 
 `make formal` gave the results below. Each proof runs at two functions, two
 streams and a 4-bit counter, and a bounded proof holds to the depth given. The
-MSI-X unit's two transmit sources are held idle in the transmit proofs.
+MSI-X unit's two transmit sources are held idle in the transmit proofs. The
+proofs of counter-once and tag-retire close by induction with strengthening
+invariants of the counter table and of the tag table asserted in their
+harnesses. Times are from the `make ci` run beside the mutants.
 
 | Property | Result | Depth |
 |---|---|---|
-| A locked field never changes while its interface is CONFIG_LOCKED or RUN | {F1} | unbounded |
-| No TLP of a bound function leaves unencrypted | {F2} | 18 |
-| No byte of a TLP that failed its tag reaches AXI | {F3} | 12 |
-| No key and counter pair transmits twice | {F4} | unbounded (k-induction) |
-| Every read tag retires exactly once | {F5} | unbounded |
+| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 8 s | unbounded |
+| No TLP of a bound function leaves unencrypted | pass, 165 s | 18 |
+| No byte of a TLP that failed its tag reaches AXI | pass, 75 s | 12 |
+| No key and counter pair transmits twice | pass, 32 s | unbounded (k-induction) |
+| Every read tag retires exactly once | pass, 10 s | unbounded |
 
 ## Known issues
 
@@ -222,7 +230,7 @@ Missed targets:
 
 - Receive at full rate with two starts per beat, after two attempts: a beat
   that starts two completions takes two cycles, because the router looks up
-  one completion a cycle in the DMA tag table (test-top-rx-mixed: {RXMIXEDMISS}).
+  one completion a cycle in the DMA tag table (test-top-rx-mixed: 42 of 2,652 beats refused).
   A beat whose segment 1 holds a stream TLP or a clear TLP with completion
   data beside the end of another TLP, a clear completion head in segment 1
   that fills a row, or a frame cut short, also takes two cycles
@@ -231,10 +239,11 @@ Missed targets:
 - Receive idle beats with 256-byte posted writes: {RXIDLE}, because the
   64-bit MMIO master drains 8 bytes a cycle while posted writes arrive at 51
   (specification section 12.3).
-- Synthesis, after two attempts: spk_top of the large build at +78 ps
-  against the 100 ps margin, its worst path from the receive parser's start
-  flags to the DMA release count across unit boundaries. Every unit meets the
-  margin.
+- Synthesis: spk_top of the large build at -162 ps against the 100 ps
+  margin on this release's RTL. Its worst path runs from the read pointer of
+  the receive stream engine's new completion verdict queue through the
+  queue's output to the DMA release count in one cycle. The top reached
+  +78 ps before that queue was added. Every unit meets the margin.
 - `make pnr` fails. The small key store was not laid out: its 46 arrays of
   exactly 4,096 bits map to registers rather than RAM macros, which gives
   731,160 cells. The small top, which takes it as a hard macro, was therefore
@@ -279,4 +288,17 @@ Weaknesses found by tests, probes or reading the design:
 - A failing run writes no coverage file, so its coverage is not counted.
 - `spk_top.v` is long because it is wiring. `spk_msix_err_table.v` holds 705
   lines and `spk_tdi.v`, `spk_gcm.v` and `spk_rx_stream_in.v` just over 600.
-{EXTRASEEDS}
+- Twenty extra seeds of each top-level random test ran once outside
+  continuous integration, on the RTL before the transmit fence drop and the
+  checker reset fix of this release. Ten runs of top-random, top-random-2 and
+  top-random-small stopped on a checker assertion that took the state change
+  of a short `rst` for an UNLOCK (the checker is fixed). Seventeen runs of
+  top-random-events failed on clear requests of a fenced function offered
+  late at `m_tx` (fixed by the drop at the transmit port). The seeds were not
+  rerun on this release's RTL.
+- Seed 4004 of top-random-events: after a `link_reset` that cuts stream
+  TLPs off inside the receive GCM, the first stream TLP received after
+  re-keying (stream 1) fails its tag, which the model does not predict, and
+  the functions of stream 1 go to ERROR. The cause has not been found. A
+  state of the receive GCM or its verdict path that survives `link_reset` is
+  suspected, not confirmed.
