@@ -105,11 +105,11 @@ unless the small build is named.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Unit tests, both builds | every unit test passes | all pass | `make test` |
-| Top-level tests | {TOPTESTS} | all pass | `make test` |
+| Top-level tests | 71 top-level test targets, both builds and both simulators; all pass except test-top-perf-posted, test-top-rx-mixed and test-top-credit-limits-small, listed under known issues | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
-| Transmit idle beats, 20,000 256-byte posted writes on 16 streams | {TXIDLE} | at most 5% | `make test-top-perf-posted` |
-| Receive idle beats, 20,000 256-byte posted writes on 16 streams | {RXIDLE} | at most 5% | `make test-top-perf-posted` |
+| Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
+| Receive idle beats, 20,000 256-byte posted writes on 16 streams | 85.49% of 688,950 cycles | at most 5% | `make test-top-perf-posted` |
 | Receive idle beats, 20,000 256-byte stream completions | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-cpl` |
 | Receive stream engine at full rate with two starts per beat, stream posted writes and completions of 4 to 256 bytes, both builds | no beat refused | none refused | `make test-rx_stream-rate` |
 | Mixed receive traffic of 4 to 256 bytes, clear and on streams, two starts per beat in every order | 42 of 2,652 beats refused within the credits, each a beat with two completion starts | none refused | `make test-top-rx-mixed` |
@@ -124,9 +124,9 @@ unless the small build is named.
 | Locked-field write, last beat to ERROR event | 3 cycles | | `make test-rx_router` |
 | Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 1 cycle | | `make test-dma` |
-| Line and branch coverage, total | {COV} | at least 90% each | `make coverage` |
-| Cover points of the test plan | {COVPTS} | every point hit | `make coverage` |
-| `make ci` wall time, clean clone, 8 cores | {CITIME} | 30 minutes | `.ci/run` |
+| Line and branch coverage, total | 99.2% of lines, 99.4% of branches (failing runs write no coverage) | at least 90% each | `make coverage` |
+| Cover points of the test plan | 144 of 146 hit, 2 waived because only failing tests reach them | every point hit | `make coverage` |
+| `make ci` wall time, clean clone, 8 cores | 64 minutes, with a synthesis of the top beside it at low priority for its first 40 minutes | 30 minutes | `.ci/run` |
 | Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time) | at most 2 waived | `make mutants` |
 | Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
 
@@ -224,7 +224,16 @@ continuous integration. This is not yet release 1.0.
 
 Failing tests:
 
-{FAILING}
+- test-top-perf-posted: `s_rx` shows 85.49% idle beats with 256-byte
+  posted writes, against 5%, as the missed target below explains. `m_tx`
+  shows 0.00%.
+- test-top-rx-mixed: 42 of 2,652 beats refused within the credits, each a
+  beat with two completion starts (missed target below). Every byte on AXI
+  matches the model.
+- test-top-credit-limits-small: at most 7 of the 8 non-posted data credits
+  are held in the small build, where the test expects every one. It passed
+  before the receive stream engine's non-posted buffer took two entries a
+  cycle in this release, and its cause has not been found.
 
 Missed targets:
 
@@ -236,7 +245,7 @@ Missed targets:
   that fills a row, or a frame cut short, also takes two cycles
   (specification section 12.4). Stream traffic and the reads of the block's
   own DMA are taken at one beat per cycle.
-- Receive idle beats with 256-byte posted writes: {RXIDLE}, because the
+- Receive idle beats with 256-byte posted writes: 85.49%, because the
   64-bit MMIO master drains 8 bytes a cycle while posted writes arrive at 51
   (specification section 12.3).
 - Synthesis: spk_top of the large build at -162 ps against the 100 ps
@@ -249,7 +258,12 @@ Missed targets:
   731,160 cells. The small top, which takes it as a hard macro, was therefore
   not laid out either, and the gate-level checks ran on netlists synthesized
   before this release's RTL.
-- {CITIMEMISS}
+- `make ci` took 64 minutes on a clean clone on 8 cores, against 30 minutes.
+  The two coverage builds of the top compile the testbench's test coroutine
+  file for most of that time.
+- Cover points `c_rx_two_starts_cpl_np` and `c_rx_credit_npd_full` are
+  waived in `dv/coverage/cover_waivers.txt`: only top-rx-mixed and
+  top-credit-limits-small reach them, and both fail.
 
 Weaknesses found by tests, probes or reading the design:
 
