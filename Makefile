@@ -41,6 +41,7 @@ FILELIST_small := $(RTL_DIR)/spk_top_small.f
 UNIT_TESTS  :=
 TOP_TESTS   :=
 TEST_BUILDS :=
+TEST_USES   :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
 -include model/model.mk
@@ -57,10 +58,13 @@ all: ci
 # The tests run on the coverage builds, so each simulator is built once. The
 # mutants and then the proofs run beside them, and the two sides share the
 # cores through TEST_JOBS. Make is not given -j for them, because its job
-# server would then ration the test runs that the scripts start.
+# server would then ration the test runs that the scripts start. The top-level
+# simulator builds and the longest tests that follow them set the wall time,
+# so the mutants and proofs run at a lower priority and take the cores that
+# those leave.
 ci:
 	@$(MAKE) --no-print-directory -j$(CORES) --output-sync=target lint elab
-	@$(MAKE) --no-print-directory ci-mutants-formal & side=$$!; \
+	@nice -n 10 $(MAKE) --no-print-directory ci-mutants-formal & side=$$!; \
 	$(MAKE) --no-print-directory ci-test-coverage; tests=$$?; \
 	wait $$side; mutants=$$?; \
 	echo "ci: tests and coverage exit $$tests, mutants and proofs exit $$mutants"; \
@@ -101,7 +105,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Tests
 # ----------------------------------------------------------------------------
 test:
-	$(PYTHON) scripts/run_tests.py $(addprefix --build ,$(TEST_BUILDS)) $(UNIT_TESTS) $(TOP_TESTS)
+	$(PYTHON) scripts/run_tests.py $(addprefix --build ,$(TEST_BUILDS)) $(addprefix --uses ,$(TEST_USES)) \
+	    $(UNIT_TESTS) $(TOP_TESTS)
 
 clean:
 	rm -rf $(BUILD_DIR)

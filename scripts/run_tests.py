@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 RESULT = re.compile(r"^RESULT: (\S+)\s+(\d+) passed, (\d+) failed\s*$")
@@ -26,12 +27,13 @@ def load_known(path):
     return known
 
 
-def run_target(target, log_dir):
+def run_target(target, log_dir, niceness=0):
     log = os.path.join(log_dir, target.replace("/", "_") + ".log")
     start = time.monotonic()
     with open(log, "w") as out:
         proc = subprocess.run(["make", "--no-print-directory", target],
-                              stdout=out, stderr=subprocess.STDOUT)
+                              stdout=out, stderr=subprocess.STDOUT,
+                              preexec_fn=(lambda: os.nice(niceness)) if niceness else None)
     seconds = time.monotonic() - start
     results = []
     for line in open(log, errors="replace"):
@@ -44,13 +46,27 @@ def run_target(target, log_dir):
     return target, proc.returncode, results, log, seconds
 
 
-# Durations of the last run, so that the longest targets start first
+# Durations of the last run, so that the longest targets start first. A
+# clean clone has none, so the committed durations of the long targets stand
+# in for them.
+COMMITTED_DURATIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "test_durations.txt")
+
+
 def load_durations(path):
+    durations = {}
+    try:
+        for line in open(COMMITTED_DURATIONS):
+            words = line.split("#")[0].split()
+            if len(words) == 2:
+                durations[words[0]] = float(words[1])
+    except (OSError, ValueError):
+        pass
     try:
         with open(path) as source:
-            return json.load(source)
+            durations.update(json.load(source))
     except (OSError, ValueError):
-        return {}
+        pass
+    return durations
 
 
 # Cores that this process may run on, which taskset or a container can limit
@@ -65,6 +81,10 @@ def usable_cores():
 SHARED_PREFIX = "test-top-"
 OWN_BUILD = ("test-top-model",)
 BUILD_MEMORY_GIB = 5
+
+# Targets that need no shared simulator run at a lower priority, so that the
+# simulator builds, which every top-level test waits for, keep their cores
+OWN_NICENESS = 10
 
 
 def memory_gib():
@@ -82,6 +102,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", action="append", default=[],
                         help="make target to start before any test")
+    parser.add_argument("--uses", action="append", default=[],
+                        help="test=build, a test that waits only for that build")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
     targets = args.targets
@@ -100,50 +122,86 @@ def main():
     durations = load_durations(durations_path)
     order = sorted(targets, key=lambda t: -durations.get(t, 0.0))
 
-    passed = failed = 0
-    unexpected = []
     # The simulators that many tests share are built first, side by side when
     # the machine has the memory for it. The test coroutine of one top-level
     # build takes over 4 GB to compile, so a small machine builds them one
     # after the other. Tests that need none of them start at once and take
-    # the other workers meanwhile.
+    # the other workers meanwhile, and a test that needs one starts as soon as
+    # that one is built.
+    uses = dict(item.split("=", 1) for item in args.uses)
+
+    def needs(target):
+        if target in uses:
+            return [uses[target]]
+        if target.startswith(SHARED_PREFIX) and target not in OWN_BUILD:
+            return args.build
+        return []
+
     side_by_side = memory_gib() >= BUILD_MEMORY_GIB * max(1, len(args.build)) + 8
-    build_pool = concurrent.futures.ThreadPoolExecutor(
-        max_workers=len(args.build) if side_by_side and args.build else 1)
-    build_futures = [build_pool.submit(run_target, b, log_dir) for b in args.build]
-    shared = [t for t in order if t.startswith(SHARED_PREFIX) and t not in OWN_BUILD]
-    order = [t for t in order if t not in shared] + shared
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {}
-        for target in order:
-            if target == (shared or [None])[0]:
-                concurrent.futures.wait(build_futures)
-            futures[target] = pool.submit(run_target, target, log_dir)
-        for future in build_futures:
-            target, code, results, log, seconds = future.result()
-            print("%-4s %-28s %6.0f s  [%s]" % ("PASS" if code == 0 else "FAIL", target, seconds, log))
-            if code != 0:
-                failed += 1
-                unexpected.append(target)
-        build_pool.shutdown()
-        for target in targets:
-            target, code, results, log, seconds = futures[target].result()
-            durations[target] = round(seconds, 1)
-            # A target that exits non-zero or reports nothing has failed
-            if not results:
-                results = [(target, 0, 1)]
-            elif code != 0 and all(f == 0 for _, _, f in results):
-                results.append((target, 0, 1))
-            for name, npass, nfail in results:
-                passed += npass
-                failed += nfail
-                state = "PASS" if nfail == 0 else "FAIL"
-                note = ""
-                if nfail and (name in known or target in known):
-                    note = " (known issue: %s)" % known.get(name, known.get(target))
-                elif nfail:
-                    unexpected.append(name)
-                print("%-4s %-28s %5d passed, %3d failed%s  [%s]" % (state, name, npass, nfail, note, log))
+    build_groups = [[b] for b in args.build] if side_by_side else [args.build]
+    built = {}
+    finished = {}
+    pending = list(order)
+    turn = threading.Condition()
+
+    # A build that raises still counts as done, so that no test waits on it
+    def build(group):
+        for target in group:
+            outcome = (target, 1, [], os.path.join(log_dir, target.replace("/", "_") + ".log"), 0.0)
+            try:
+                outcome = run_target(target, log_dir)
+            finally:
+                with turn:
+                    built[target] = outcome
+                    turn.notify_all()
+
+    def work():
+        while True:
+            with turn:
+                while True:
+                    if not pending:
+                        return
+                    pick = next((t for t in pending if all(b in built for b in needs(t))), None)
+                    if pick is not None:
+                        pending.remove(pick)
+                        break
+                    turn.wait()
+            finished[pick] = (pick, 1, [], "", 0.0)
+            finished[pick] = run_target(pick, log_dir, 0 if needs(pick) else OWN_NICENESS)
+
+    threads = [threading.Thread(target=build, args=(group,)) for group in build_groups if group]
+    threads += [threading.Thread(target=work) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+    passed = failed = 0
+    unexpected = []
+    for target in args.build:
+        target, code, results, log, seconds = built[target]
+        print("%-4s %-28s %6.0f s  [%s]" % ("PASS" if code == 0 else "FAIL", target, seconds, log))
+        if code != 0:
+            failed += 1
+            unexpected.append(target)
+    for target in targets:
+        target, code, results, log, seconds = finished[target]
+        durations[target] = round(seconds, 1)
+        # A target that exits non-zero or reports nothing has failed
+        if not results:
+            results = [(target, 0, 1)]
+        elif code != 0 and all(f == 0 for _, _, f in results):
+            results.append((target, 0, 1))
+        for name, npass, nfail in results:
+            passed += npass
+            failed += nfail
+            state = "PASS" if nfail == 0 else "FAIL"
+            note = ""
+            if nfail and (name in known or target in known):
+                note = " (known issue: %s)" % known.get(name, known.get(target))
+            elif nfail:
+                unexpected.append(name)
+            print("%-4s %-28s %5d passed, %3d failed%s  [%s]" % (state, name, npass, nfail, note, log))
 
     with open(durations_path, "w") as sink:
         json.dump(durations, sink, indent=1, sort_keys=True)

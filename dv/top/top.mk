@@ -174,6 +174,7 @@ define top_case
 test-$(word 1,$(1)): $(TOP_BUILD)/$(word 2,$(1))/Vtb
 	$(call top_run,$(word 1,$(1)),$(word 2,$(1)),$(word 3,$(1)),$(word 4,$(1)))
 TOP_TESTS += test-$(word 1,$(1))
+TEST_USES += test-$(word 1,$(1))=$(TOP_BUILD)/$(word 2,$(1))/Vtb
 endef
 $(foreach case,$(TOP_CASES),$(eval $(call top_case,$(subst :, ,$(case)))))
 
@@ -186,6 +187,7 @@ test-top-random-events: $(TOP_BUILD)/small/Vtb
 	$(call top_run,top-random-small,small,24,1950000) \
 	    +random_kinds=tag_failure,counter_mismatch,locked_write,flr_locked,flr_unlocked,link_reset
 TOP_TESTS += test-top-random-events
+TEST_USES += test-top-random-events=$(TOP_BUILD)/small/Vtb
 
 # ----------------------------------------------------------------------------
 # Top-level tests in the event simulator
