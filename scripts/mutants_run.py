@@ -17,6 +17,7 @@ import sys
 TABLE = os.path.join("dv", "mutants", "table.tsv")
 UNITS = os.path.join("dv", "mutants", "units.txt")
 WAIVED = os.path.join("dv", "mutants", "waived.txt")
+DURATIONS = os.path.join("scripts", "test_durations.txt")
 RESULT = re.compile(r"^RESULT: \S+\s+\d+ passed, (\d+) failed")
 STOPPED = re.compile(r"Assertion failed|\$fatal|WATCHDOG|%Fatal|FATAL")
 # Signs that the mutant never reached simulation
@@ -35,6 +36,20 @@ def usable_cores():
 # mutant builds five simulators, one at a time below four cores, and one ran
 # past 1500 s on a loaded machine, so the limit grows as 8 / cores.
 LIMIT_S = 1500 * max(1, 8 // usable_cores())
+
+
+# Seconds of each test target, so that the mutants whose tests take longest
+# start first and none of them is left to run alone at the end
+def test_seconds():
+    seconds = {}
+    try:
+        for line in open(DURATIONS):
+            words = line.split("#")[0].split()
+            if len(words) == 2:
+                seconds[words[0]] = float(words[1])
+    except (OSError, ValueError):
+        pass
+    return seconds
 
 
 def read_lines(path):
@@ -109,8 +124,11 @@ def main():
     jobs = int(os.environ.get("TEST_JOBS", max(1, usable_cores() // 2)))
     survivors = []
     killed = 0
+    seconds = test_seconds()
+    order = sorted(rows, key=lambda row: -seconds.get(row["test"], 0.0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict in pool.map(run_one, rows):
+        verdicts = dict(zip((row["id"] for row in order), pool.map(run_one, order)))
+        for row, verdict in (verdicts[row["id"]] for row in rows):
             print("mutant %3s %-10s %-28s %s" % (row["id"], row["unit"], row["file"] + ":" + row["line"], verdict))
             if verdict == "killed":
                 killed += 1
