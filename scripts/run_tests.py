@@ -80,7 +80,7 @@ def usable_cores():
 # Targets that need the shared simulators, and those that build their own
 SHARED_PREFIX = "test-top-"
 OWN_BUILD = ("test-top-model",)
-BUILD_MEMORY_GIB = 5
+BUILD_MEMORY_GIB = 7
 
 # Targets that need no shared simulator run at a lower priority, so that the
 # simulator builds, which every top-level test waits for, keep their cores
@@ -124,7 +124,7 @@ def main():
 
     # The simulators that many tests share are built first, side by side when
     # the machine has the memory for it. The test coroutine of one top-level
-    # build takes over 4 GB to compile, so a small machine builds them one
+    # build takes over 6 GB to compile, so a small machine builds them one
     # after the other. Tests that need none of them start at once and take
     # the other workers meanwhile, and a test that needs one starts as soon as
     # that one is built.
