@@ -103,7 +103,7 @@ def main():
     parser.add_argument("--build", action="append", default=[],
                         help="make target to start before any test")
     parser.add_argument("--uses", action="append", default=[],
-                        help="test=build, a test that waits only for that build")
+                        help="test=build, a test that waits only for that build, or for none")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
     targets = args.targets
@@ -132,7 +132,7 @@ def main():
 
     def needs(target):
         if target in uses:
-            return [uses[target]]
+            return [uses[target]] if uses[target] else []
         if target.startswith(SHARED_PREFIX) and target not in OWN_BUILD:
             return args.build
         return []

@@ -213,6 +213,7 @@ test-$(word 1,$(1)): $(TOP_SIM_DIR)/libspk_tb_bridge.so $(TOP_SIM_DIR)/tb_$(word
 	SPK_MODEL_PATH=$(TOP_MODEL) $(call sim_cmd,$(TOP_SIM_DIR)/tb_$(word 2,$(1)).f,tb,$(word 3,$(1)),-sv_lib $(TOP_SIM_DIR)/libspk_tb_bridge +test=$(word 1,$(1)) +max_cycles=$(word 4,$(1)) $(call sim_random_init,$(word 3,$(1)),spk_top),$(TOP_SIM_DIR)/$(word 1,$(1)).log); \
 	status=$$$$?; cat $(TOP_SIM_DIR)/$(word 1,$(1)).log; exit $$$$status
 TOP_TESTS += test-$(word 1,$(1))
+TEST_USES += test-$(word 1,$(1))=
 endef
 $(foreach case,$(TOP_SIM_CASES),$(eval $(call top_sim_case,$(subst :, ,$(case)))))
 
