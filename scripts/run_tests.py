@@ -3,7 +3,6 @@
 # run_tests.py : run test targets and sum their results
 # ============================================================================
 import argparse
-import concurrent.futures
 import json
 import os
 import re
