@@ -78,12 +78,18 @@ ci-test-coverage:
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-# Waivers sit next to the code they cover, each with its reason.
+# Waivers sit next to the code they cover, each with its reason. The file
+# lists hold only RTL, which both tools read as Verilog-2005. slang's mode
+# sets only the keywords and still accepts size casts, '0 fills and
+# assignment operators, which Verilator refuses. Neither refuses a loop
+# variable declared in a for header.
+LINT_LANGUAGE := 1364-2005
+
 lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(FILELIST_$*)
-	$(SLANG) --top $(TOP) -f $(FILELIST_$*) -q --error-limit 50
+	$(VERILATOR) --lint-only -Wall --default-language $(LINT_LANGUAGE) --top-module $(TOP) -f $(FILELIST_$*)
+	$(SLANG) --std $(LINT_LANGUAGE) --top $(TOP) -f $(FILELIST_$*) -q --error-limit 50
 
 # ----------------------------------------------------------------------------
 # Structural lint by the synthesis tool

@@ -20,7 +20,7 @@ module spk_msix_err_rr #(
 
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
-      after[i] = req[i] && (W'(i) > last);
+      after[i] = req[i] && (i[W-1:0] > last);
     end
   end
 
@@ -38,8 +38,11 @@ module spk_msix_err_rr #(
   genvar k;
   generate
     for (k = 0; k < LEAF_N; k = k + 1) begin : g_leaf
+      localparam LEAF_NUMBER = k % N;
+      localparam [W-1:0] LEAF_INDEX = LEAF_NUMBER[W-1:0];
+
       assign node_valid[LEAF_N+k] = (k < N) ? after[k%N] : req[k%N];
-      assign node_index[(LEAF_N+k)*W+:W] = W'(k % N);
+      assign node_index[(LEAF_N+k)*W+:W] = LEAF_INDEX;
     end
     for (k = 1; k < LEAF_N; k = k + 1) begin : g_node
       assign node_valid[k] = node_valid[2*k] || node_valid[2*k+1];

@@ -94,6 +94,9 @@ module spk_msix_err_table #(
   localparam integer VF_OFFSET = PF_VEC - VF_VEC;
   localparam [POST_W:0] POST_LIMIT = POST_N;
   localparam [15:0] FUNC_LIMIT = FUNC_N;
+  localparam [7:0] PF_VEC_LIMIT = PF_VEC;
+  localparam [7:0] VF_VEC_LIMIT = VF_VEC;
+  localparam [ENTRY_W-1:0] VF_FIRST_ENTRY = PF_VEC;
 
   integer i;
 
@@ -108,9 +111,23 @@ module spk_msix_err_table #(
   endfunction
 
   function [FUNC_W-1:0] func_of(input integer entry);
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer func;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
+      func = (entry - (PF_VEC - VF_VEC)) / VF_VEC;
       if (entry < PF_VEC) func_of = {FUNC_W{1'b0}};
-      else func_of = FUNC_W'((entry - (PF_VEC - VF_VEC)) / VF_VEC);
+      else func_of = func[FUNC_W-1:0];
+    end
+  endfunction
+
+  function [2:0] slot_of(input integer entry);
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer slot;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      slot    = (entry - PF_VEC) % VF_VEC;
+      slot_of = slot[2:0];
     end
   endfunction
 
@@ -159,13 +176,20 @@ module spk_msix_err_table #(
 
   always @* begin
     for (i = 0; i < ENTRY_N; i = i + 1) begin
-      pend_view[i] = pend_reg[i] || (pend_set_reg && pend_set_entry_reg == ENTRY_W'(i));
+      pend_view[i] = pend_reg[i] || (pend_set_reg && pend_set_entry_reg == i[ENTRY_W-1:0]);
     end
   end
 
   // Padded to a power of two for reads at a computed index
-  wire [ENTRY_P-1:0] pend_pad = ENTRY_P'(pend_view);
-  wire [ENTRY_P-1:0] mask_pad = ENTRY_P'(mask_reg);
+  reg [ENTRY_P-1:0] pend_pad;
+  reg [ENTRY_P-1:0] mask_pad;
+
+  always @* begin
+    pend_pad              = {ENTRY_P{1'b0}};
+    mask_pad              = {ENTRY_P{1'b0}};
+    pend_pad[ENTRY_N-1:0] = pend_view;
+    mask_pad[ENTRY_N-1:0] = mask_reg;
+  end
 
   always @* begin
     for (i = 0; i < ENTRY_N; i = i + 1) begin
@@ -266,16 +290,16 @@ module spk_msix_err_table #(
   wire cand_pick = sel_valid_reg && |(sel_onehot_reg & func_has);
   wire cand_ok = cand_pick && |(sel_onehot_reg & func_send_ok);
   wire [4:0] cand_vec = sel_onehot_reg[0] ? pf_pick : {2'b00, vf_pick[3*sel_func_reg+:3]};
-  wire [ENTRY_W-1:0] cand_entry = sel_base_reg | ENTRY_W'(cand_vec);
+  wire [ENTRY_W-1:0] cand_entry = sel_base_reg | {{(ENTRY_W - 5) {1'b0}}, cand_vec};
 
   // The function stays registered until one of its vectors is taken
   wire sel_load = !sel_valid_reg || pend_take || !cand_pick;
 
   always @* begin
     for (i = 0; i < ENTRY_N; i = i + 1) begin
-      if (i < PF_VEC) take_onehot[i] = sel_onehot_reg[0] && pf_pick == 5'(i);
+      if (i < PF_VEC) take_onehot[i] = sel_onehot_reg[0] && pf_pick == i[4:0];
       else take_onehot[i] = sel_onehot_reg[func_of(i)] &&
-          vf_pick[3*func_of(i)+:3] == 3'((i - PF_VEC) % VF_VEC);
+          vf_pick[3*func_of(i)+:3] == slot_of(i);
     end
   end
 
@@ -335,8 +359,8 @@ module spk_msix_err_table #(
   // --------------------------------------------------------------------------
   wire [FUNC_W-1:0] req_func = s_msix_func[FUNC_W-1:0];
   wire req_func_ok = ({8'd0, s_msix_func} < FUNC_LIMIT) && func_exists[req_func];
-  wire              req_vec_ok = (req_func == {FUNC_W{1'b0}}) ? (s_msix_vector < 8'(PF_VEC)) :
-      (s_msix_vector < 8'(VF_VEC));
+  wire              req_vec_ok = (req_func == {FUNC_W{1'b0}}) ? (s_msix_vector < PF_VEC_LIMIT) :
+      (s_msix_vector < VF_VEC_LIMIT);
   wire [ENTRY_W-1:0] req_entry = entry_of(req_func, s_msix_vector[4:0]);
   wire req_drop = !req_func_ok || !req_vec_ok || if_fence[req_func] || !cfg_msix_en[req_func];
   wire              req_hold = pend_pad[req_entry] || mask_pad[req_entry] ||
@@ -450,7 +474,7 @@ module spk_msix_err_table #(
   // A function reset in the cycle of the take cancels the held set, as it
   // would have cleared the bit.
   wire new_pend_reset = (func_reset_valid && func_reset_func == req_func) ||
-      (vf_reset_all && req_entry >= ENTRY_W'(PF_VEC));
+      (vf_reset_all && req_entry >= VF_FIRST_ENTRY);
 
   always @(posedge clk) begin
     if (rst || link_reset) begin
@@ -521,7 +545,7 @@ module spk_msix_err_table #(
       pba_value = pend_view[31:0];
     end else begin
       for (i = 0; i < VF_VEC; i = i + 1) begin
-        pba_value[i] = pend_pad[entry_of(mx_req_func, 5'(i))];
+        pba_value[i] = pend_pad[entry_of(mx_req_func, i[4:0])];
       end
     end
   end

@@ -48,7 +48,8 @@ module spk_tx_packer #(
   localparam CLASS_CPL = 2'd2;
   localparam SEG_SIDE_W = 18 + 2 * FUNC_W + TAG_W;
   localparam [SB_W-1:0] SOP_BYTE0 = 8;
-  localparam [SB_W-1:0] SOP_BYTE1 = SB_W'(40 % (DATA_W / 8));
+  localparam SOP_OFFSET1 = 40 % (DATA_W / 8);
+  localparam [SB_W-1:0] SOP_BYTE1 = SOP_OFFSET1[SB_W-1:0];
   localparam CREDIT_W = $clog2(OUT_DEPTH) + 1;
 
   // descriptor fields

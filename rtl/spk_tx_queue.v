@@ -59,7 +59,7 @@ module spk_tx_queue #(
 
   localparam NDW = DATA_W / 32;
   localparam LOG_NDW = $clog2(NDW);
-  localparam [7:0] NDW_LESS = 8'(NDW - 1);
+  localparam [7:0] NDW_LESS = NDW[7:0] - 8'd1;
   localparam REC_W = FUNC_W + 137 + STREAM_W;
   localparam ENT_W = REC_W + SEQ_W;
   localparam HDR_AW = $clog2(HDR_DEPTH);

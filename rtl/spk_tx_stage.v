@@ -79,7 +79,9 @@ module spk_tx_stage #(
 
   localparam KEY_N = 1 << KEY_W;
   localparam LOG_NDW = $clog2(DATA_W / 32);
-  localparam [7:0] NDW_LESS = 8'(DATA_W / 32 - 1);
+  localparam NDW = DATA_W / 32;
+  localparam [7:0] NDW_LESS = NDW[7:0] - 8'd1;
+  localparam [7:0] NDW_COUNT = NDW[7:0];
   localparam CLASS_NP = 2'd1;
   localparam CLASS_CPL = 2'd2;
 
@@ -405,7 +407,7 @@ module spk_tx_stage #(
       poff   = (stream ? 4'd3 : 4'd0) + (h4 ? 4'd4 : 4'd3);
       pend   = {4'd0, poff} + {1'b0, len};
       last   = pend + (stream ? 8'd3 : 8'hFF);
-      layout = {stream && (pend < 8'd8), last < 8'd8, last < 8'(DATA_W / 32), last, pend, poff};
+      layout = {stream && (pend < 8'd8), last < 8'd8, last < NDW_COUNT, last, pend, poff};
     end
   endfunction
 

@@ -27,8 +27,8 @@ test-doe:
 
 # The unit alone. It has no build parameter, so one pass covers both builds.
 lint-doe:
-	@$(VERILATOR) --lint-only -Wall -I$(RTL_DIR) --top-module spk_doe $(DOE_RTL)
-	@$(SLANG) -I$(RTL_DIR) --top spk_doe $(DOE_RTL) -q --error-limit 50
+	@$(VERILATOR) --lint-only -Wall --default-language $(LINT_LANGUAGE) -I$(RTL_DIR) --top-module spk_doe $(DOE_RTL)
+	@$(SLANG) --std $(LINT_LANGUAGE) -I$(RTL_DIR) --top spk_doe $(DOE_RTL) -q --error-limit 50
 
 UNIT_TESTS += test-doe
 

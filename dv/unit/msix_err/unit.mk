@@ -36,8 +36,8 @@ test-msix-err:
 # The unit alone, both builds
 lint-msix-err:
 	@set -e; for def in "" "-DSPK_SMALL"; do \
-	  $(VERILATOR) --lint-only -Wall -I$(RTL_DIR) $$def --top-module spk_msix_err $(MSIX_RTL); \
-	  $(SLANG) -I$(RTL_DIR) $$def --top spk_msix_err $(MSIX_RTL) -q --error-limit 50; \
+	  $(VERILATOR) --lint-only -Wall --default-language $(LINT_LANGUAGE) -I$(RTL_DIR) $$def --top-module spk_msix_err $(MSIX_RTL); \
+	  $(SLANG) --std $(LINT_LANGUAGE) -I$(RTL_DIR) $$def --top spk_msix_err $(MSIX_RTL) -q --error-limit 50; \
 	done
 
 UNIT_TESTS += test-msix-err
