@@ -524,6 +524,22 @@ cases below. Figures are layout estimates at the slow corner from
      - ``make synth-spk_tx_stream`` (114 ps to spare, latest path from the
        descriptor bank select to the packer's beat register),
        ``make test-tx_stream``.
+   * - 15
+     - spk_top of the large build had -162 ps at 2,083 ps against the 100 ps
+       placement margin. Its worst path ran from the read pointer of the
+       completion verdict queue through the read of the queue's array and
+       the output select to the DMA unit's release count, in one cycle
+       across the two units. The top had +78 ps before the queue was added.
+     - medium
+     - The queue keeps its head and its empty flag in registers that are
+       loaded one cycle ahead, with the entries written in that cycle
+       forwarded, so ``cv_*`` are selected between registers (specification
+       section 12.4). No cycle is added on the release path.
+     - ``make synth-top`` (+75 ps, no path from the queue among the ends
+       below the margin, latest path now in the receive GCM's issue count),
+       ``make test-rx_stream``, ``make formal-tag-fail``,
+       ``make test-top-rx-latency`` (at most 24 cycles) and
+       ``make test-top-rx-latency-small``.
 
 6 Key hazards under traffic
 ===========================

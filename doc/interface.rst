@@ -1948,13 +1948,17 @@ Completion verdicts leave on ``cv_*`` at one per cycle, because the DMA unit
 takes one. When an entry carries two completions, the second verdict waits
 in a queue of TAG_N/2 + 4 entries, and later verdicts queue behind it in
 order. A verdict goes straight to ``cv_*`` when nothing waits, so the queue
-adds no cycle on an idle path. The second completion of an entry carries no
-data. A read is answered without data only with a status other than
-Successful Completion, which ends the read (section 8.2), and its tag is not
-used again before the verdict has left. Each entry with two completions adds
-one waiting verdict at most, so a run of such entries longer than the queue
-would need more reads ended than there are read tags. Four more entries
-cover the first entry of such a run, whose first completion may carry data.
+adds no cycle on an idle path. The head of the queue and its empty flag are
+registers, loaded one cycle ahead with the entries written in that cycle
+forwarded, so ``cv_*`` are selected between registers and the read of the
+queue's array stays off the path into the DMA unit. The second completion of
+an entry carries no data. A read is answered without data only with a status
+other than Successful Completion, which ends the read (section 8.2), and its
+tag is not used again before the verdict has left. Each entry with two
+completions adds one waiting verdict at most, so a run of such entries
+longer than the queue would need more reads ended than there are read tags.
+Four more entries cover the first entry of such a run, whose first
+completion may carry data.
 
 The second write port was added because, with one write per cycle, a
 completion whose last beat ended past a row boundary needed a second write

@@ -38,7 +38,9 @@ module spk_rx_stream_cvq #(
   // Waiting verdicts
   // --------------------------------------------------------------------------
   // A verdict goes straight out when nothing waits, so the queue adds no
-  // cycle to the release. Later verdicts queue behind a waiting one.
+  // cycle to the release. Later verdicts queue behind a waiting one. The
+  // head and empty flag come from registers, so the output is chosen between
+  // registers and the array read stays off the path into the DMA unit.
   wire            wait_empty;
   wire [CV_W-1:0] wait_head;
   // Sized by the read tags, so the full flag is only watched by the checker
@@ -50,8 +52,9 @@ module spk_rx_stream_cvq #(
   wire            push_second = second_valid && (first_valid || !wait_empty);
 
   spk_rx_stream_fifo2 #(
-      .WIDTH(CV_W),
-      .DEPTH(DEPTH)
+      .WIDTH   (CV_W),
+      .DEPTH   (DEPTH),
+      .HEAD_REG(1)
   ) u_wait (
       .clk       (clk),
       .rst       (rst),
