@@ -22,7 +22,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D SPK_PROOF -I rtl --top spk_prove_locked_field spk_prove_locked_field.sv rtl/spk_cfg.v rtl/spk_cfg_filter.v rtl/spk_cfg_image.v rtl/spk_cfg_regs.v rtl/spk_cfg_engine.v rtl/spk_tdi.v rtl/spk_tdi_cmd.v rtl/spk_ram_sp.v
+read_slang -D SPK_PROOF -I rtl --top spk_prove_locked_field spk_prove_locked_field.sv rtl/spk_cfg.v rtl/spk_cfg_filter.v rtl/spk_cfg_image.v rtl/spk_cfg_regs.v rtl/spk_cfg_engine.v rtl/spk_tdi.v rtl/spk_tdi_cmd.v rtl/spk_tdi_func.v rtl/spk_ram_sp.v
 prep -top spk_prove_locked_field
 bmc: setundef -undriven -anyseq
 cover: setundef -undriven -anyseq
@@ -44,4 +44,5 @@ rtl/spk_cfg_regs.v rtl/spk_cfg_regs.v
 rtl/spk_cfg_engine.v rtl/spk_cfg_engine.v
 rtl/spk_tdi.v rtl/spk_tdi.v
 rtl/spk_tdi_cmd.v rtl/spk_tdi_cmd.v
+rtl/spk_tdi_func.v rtl/spk_tdi_func.v
 rtl/spk_ram_sp.v rtl/spk_ram_sp.v

@@ -68,6 +68,7 @@ rtl/spk_rx_stream_side.v
 rtl/spk_rx_stream_skid.v
 rtl/spk_tdi.v
 rtl/spk_tdi_cmd.v
+rtl/spk_tdi_func.v
 rtl/spk_top.v
 rtl/spk_tx_arbiter.v
 rtl/spk_tx_fifo.v

@@ -14,7 +14,7 @@ longint        error_cycle[FUNC_N];
 // Cycle at which every function last entered ERROR
 always @(posedge clk) begin
   for (int f = 0; f < FUNC_N; f++) begin
-    if (if_state[f*2+:2] != IF_ERROR && u_tdi.state_next[f*2+:2] == IF_ERROR) begin
+    if (if_state[f*2+:2] != IF_ERROR && u_tdi.u_func.state_next[f*2+:2] == IF_ERROR) begin
       error_cycle[f] <= cycle;
     end
   end
@@ -620,7 +620,8 @@ task automatic test_flr();
         "PF FLR resets PF, SR-IOV and VFs");
   check(func_reset_last == 0, "PF FLR gives the reset pulse for the PF");
   expect_read(1, R_VSEC_GEN, 32'h0000_FFFF, 32'h2, "lock generation kept across FLR");
-  check(state_of(5) == IF_ERROR && if_fence[5] && !u_tdi.bound_reg[5] && !u_tdi.bound_reg[6],
+  check(state_of(5) == IF_ERROR && if_fence[5] && !u_tdi.u_func.bound_reg[5] &&
+            !u_tdi.u_func.bound_reg[6],
         "PF reset ends the VFs' assignments, ERROR and fence kept");
   cmd(OP_UNLOCK, 4, 0, 0, ST_OK, "UNLOCK 4");
   cmd(OP_UNLOCK, 5, 0, 0, ST_OK, "UNLOCK 5");
@@ -633,8 +634,8 @@ task automatic test_flr();
   cmd(OP_FAIL, 0, 0, 0, ST_OK, "FAIL 0");
   expect_write(0, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "PF Initiate FLR in ERROR");
   wait_cycles(FUNC_N * 2 + 40);
-  check(state_of(7) == IF_ERROR && cause_of(7) == CAUSE_PF && if_fence[7] && !u_tdi.bound_reg[7] &&
-            !u_tdi.bound_reg[6],
+  check(state_of(7) == IF_ERROR && cause_of(7) == CAUSE_PF && if_fence[7] &&
+            !u_tdi.u_func.bound_reg[7] && !u_tdi.u_func.bound_reg[6],
         "PF reset in ERROR: locked VF to ERROR, VF assignments end");
   check(state_of(0) == IF_ERROR && cause_of(0) == CAUSE_FW && if_fence[0] && if_bound[0],
         "PF keeps ERROR, fence and binding");
@@ -727,7 +728,8 @@ task automatic test_vf_reset_bindings();
   check(state_of(4) == IF_ERROR && state_of(5) == IF_ERROR && cause_of(4) == CAUSE_PF &&
             cause_of(5) == CAUSE_PF && error_cycle[4] == error_cycle[5],
         "VF Enable clear sends every locked VF to ERROR in one cycle");
-  check(cfg_vf_en && u_tdi.bound_reg[4] && u_tdi.bound_reg[5] && u_tdi.bound_reg[3],
+  check(cfg_vf_en && u_tdi.u_func.bound_reg[4] && u_tdi.u_func.bound_reg[5] &&
+            u_tdi.u_func.bound_reg[3],
         "refused VF Enable clear keeps every assignment");
   cmd(OP_UNLOCK, 4, 0, 0, ST_OK, "UNLOCK 4 after the refused clear");
   cmd(OP_UNLOCK, 5, 0, 0, ST_OK, "UNLOCK 5 after the refused clear");
@@ -735,7 +737,7 @@ task automatic test_vf_reset_bindings();
   // VF Enable clear with VFs assigned only: applied, every VF assignment ends
   cmd(OP_BIND, 4, 0, 0, ST_OK, "BIND 4 before the VF Enable clear");
   expect_write(0, R_SRIOV_CTRL, 4'h1, 32'h0000_0018, ALLOW, "VF Enable clear with VFs assigned");
-  check(!cfg_vf_en && !u_tdi.bound_reg[4] && !u_tdi.bound_reg[3],
+  check(!cfg_vf_en && !u_tdi.u_func.bound_reg[4] && !u_tdi.u_func.bound_reg[3],
         "VF Enable clear ends every VF assignment");
   check(state_of(4) == UNLOCKED && state_of(3) == UNLOCKED && !if_fence[4] && !if_fence[3],
         "VF Enable clear leaves unlocked VFs unfenced");
@@ -751,12 +753,13 @@ task automatic test_vf_reset_bindings();
   check(state_of(4) == IF_ERROR && state_of(5) == IF_ERROR && cause_of(4) == CAUSE_PF &&
             cause_of(5) == CAUSE_PF && error_cycle[4] == error_cycle[5],
         "PF FLR sends every locked VF to ERROR in one cycle");
-  check(if_fence[0] && u_tdi.bound_reg[4] && u_tdi.bound_reg[5] && u_tdi.bound_reg[3],
+  check(if_fence[0] && u_tdi.u_func.bound_reg[4] && u_tdi.u_func.bound_reg[5] &&
+            u_tdi.u_func.bound_reg[3],
         "assignments kept until the PF reset takes effect");
   scrub_auto = 1'b1;
   wait_cycles(FUNC_N * 2 + 40);
-  check(!if_fence[0] && !cfg_vf_en && !u_tdi.bound_reg[4] && !u_tdi.bound_reg[5] &&
-            !u_tdi.bound_reg[3], "PF reset ends every VF assignment");
+  check(!if_fence[0] && !cfg_vf_en && !u_tdi.u_func.bound_reg[4] && !u_tdi.u_func.bound_reg[5] &&
+            !u_tdi.u_func.bound_reg[3], "PF reset ends every VF assignment");
   check(if_fence[4] && if_fence[5] && !if_fence[3], "VFs in ERROR keep their fences");
   cmd(OP_UNLOCK, 4, 0, 0, ST_OK, "UNLOCK 4 after the PF FLR");
   cmd(OP_UNLOCK, 5, 0, 0, ST_OK, "UNLOCK 5 after the PF FLR");
@@ -776,7 +779,8 @@ task automatic test_vf_reset_bindings();
             error_cycle[0] == error_cycle[4] && error_cycle[4] == error_cycle[5] &&
             cause_of(4) == CAUSE_LINK && cause_of(5) == CAUSE_LINK,
         "link_reset sends every locked function to ERROR in one cycle");
-  check(!u_tdi.bound_reg[0] && !u_tdi.bound_reg[4] && !u_tdi.bound_reg[5] && !u_tdi.bound_reg[3],
+  check(!u_tdi.u_func.bound_reg[0] && !u_tdi.u_func.bound_reg[4] && !u_tdi.u_func.bound_reg[5] &&
+            !u_tdi.u_func.bound_reg[3],
         "link_reset ends every binding and assignment");
   check(if_fence[0] && if_fence[4] && if_fence[5] && !if_fence[3], "ERROR fences kept");
   cmd(OP_UNLOCK, 0, 0, 0, ST_OK, "UNLOCK 0 after link_reset");

@@ -7,7 +7,8 @@ CFG_TDI_BUILD := $(BUILD_DIR)/cfg_tdi
 CFG_TDI_SRC   := $(RTL_DIR)/spk_ram_sp.v $(RTL_DIR)/spk_cfg_filter.v $(RTL_DIR)/spk_cfg_image.v \
                  $(RTL_DIR)/spk_cfg_regs.v $(RTL_DIR)/spk_cfg_engine.v \
                  $(RTL_DIR)/spk_cfg.v \
-                 $(RTL_DIR)/spk_tdi.v $(RTL_DIR)/spk_tdi_cmd.v $(RTL_DIR)/spk_apb.v \
+                 $(RTL_DIR)/spk_tdi.v $(RTL_DIR)/spk_tdi_cmd.v $(RTL_DIR)/spk_tdi_func.v \
+                 $(RTL_DIR)/spk_apb.v \
                  dv/checkers/spk_cfg_chk.sv dv/checkers/spk_tdi_chk.sv dv/checkers/spk_apb_chk.sv \
                  $(CFG_TDI_DIR)/tb_cfg_tdi.sv
 CFG_TDI_DEPS  := $(CFG_TDI_SRC) $(CFG_TDI_DIR)/tb_cfg_tdi_tests.svh $(RTL_DIR)/spk_defs.vh
