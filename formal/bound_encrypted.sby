@@ -22,7 +22,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D SPK_PROOF -D SPK_TX_PROPERTY=spk_prove_bound_encrypted -I rtl --top spk_prove_tx_env spk_prove_tx_env.sv spk_prove_bound_encrypted.sv spk_gcm_free.sv spk_ram_sp_free.v rtl/spk_tx_stream.v rtl/spk_tx_arbiter.v rtl/spk_tx_fifo.v rtl/spk_tx_np_queue.v rtl/spk_tx_output.v rtl/spk_tx_packer.v rtl/spk_tx_queue.v rtl/spk_tx_queues.v rtl/spk_tx_stage.v rtl/spk_ram_1r1w.v
+read_slang -D SPK_PROOF -D SPK_TX_PROPERTY=spk_prove_bound_encrypted -I rtl --top spk_prove_tx_env spk_prove_tx_env.sv spk_prove_bound_encrypted.sv spk_gcm_free.sv spk_ram_sp_free.v rtl/spk_tx_stream.v rtl/spk_tx_arbiter.v rtl/spk_tx_busy.v rtl/spk_tx_desc_queue.v rtl/spk_tx_fifo.v rtl/spk_tx_np_queue.v rtl/spk_tx_output.v rtl/spk_tx_packer.v rtl/spk_tx_queue.v rtl/spk_tx_queues.v rtl/spk_tx_stage.v rtl/spk_ram_1r1w.v
 prep -top spk_prove_tx_env
 bmc: setundef -undriven -anyseq
 cover: setundef -undriven -anyseq
@@ -42,6 +42,8 @@ spk_gcm_free.sv formal/spk_gcm_free.sv
 spk_ram_sp_free.v formal/spk_ram_sp_free.v
 rtl/spk_tx_stream.v rtl/spk_tx_stream.v
 rtl/spk_tx_arbiter.v rtl/spk_tx_arbiter.v
+rtl/spk_tx_busy.v rtl/spk_tx_busy.v
+rtl/spk_tx_desc_queue.v rtl/spk_tx_desc_queue.v
 rtl/spk_tx_fifo.v rtl/spk_tx_fifo.v
 rtl/spk_tx_np_queue.v rtl/spk_tx_np_queue.v
 rtl/spk_tx_output.v rtl/spk_tx_output.v

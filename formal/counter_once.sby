@@ -31,7 +31,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D SPK_PROOF -D SPK_TX_PROPERTY=spk_prove_counter_once -D SPK_COUNTER_ONCE_INVARIANTS -I rtl --top spk_prove_tx_env spk_prove_tx_env.sv spk_prove_counter_once.sv spk_gcm_free.sv spk_ram_sp_free.v rtl/spk_tx_stream.v rtl/spk_tx_arbiter.v rtl/spk_tx_fifo.v rtl/spk_tx_np_queue.v rtl/spk_tx_output.v rtl/spk_tx_packer.v rtl/spk_tx_queue.v rtl/spk_tx_queues.v rtl/spk_tx_stage.v rtl/spk_ram_1r1w.v
+read_slang -D SPK_PROOF -D SPK_TX_PROPERTY=spk_prove_counter_once -D SPK_COUNTER_ONCE_INVARIANTS -I rtl --top spk_prove_tx_env spk_prove_tx_env.sv spk_prove_counter_once.sv spk_gcm_free.sv spk_ram_sp_free.v rtl/spk_tx_stream.v rtl/spk_tx_arbiter.v rtl/spk_tx_busy.v rtl/spk_tx_desc_queue.v rtl/spk_tx_fifo.v rtl/spk_tx_np_queue.v rtl/spk_tx_output.v rtl/spk_tx_packer.v rtl/spk_tx_queue.v rtl/spk_tx_queues.v rtl/spk_tx_stage.v rtl/spk_ram_1r1w.v
 prep -top spk_prove_tx_env
 bmc: flatten
 bmc: memory_map
@@ -58,6 +58,8 @@ spk_gcm_free.sv formal/spk_gcm_free.sv
 spk_ram_sp_free.v formal/spk_ram_sp_free.v
 rtl/spk_tx_stream.v rtl/spk_tx_stream.v
 rtl/spk_tx_arbiter.v rtl/spk_tx_arbiter.v
+rtl/spk_tx_busy.v rtl/spk_tx_busy.v
+rtl/spk_tx_desc_queue.v rtl/spk_tx_desc_queue.v
 rtl/spk_tx_fifo.v rtl/spk_tx_fifo.v
 rtl/spk_tx_np_queue.v rtl/spk_tx_np_queue.v
 rtl/spk_tx_output.v rtl/spk_tx_output.v

@@ -72,6 +72,8 @@ rtl/spk_tdi_cmd.v
 rtl/spk_tdi_func.v
 rtl/spk_top.v
 rtl/spk_tx_arbiter.v
+rtl/spk_tx_busy.v
+rtl/spk_tx_desc_queue.v
 rtl/spk_tx_fifo.v
 rtl/spk_tx_np_queue.v
 rtl/spk_tx_output.v

@@ -163,12 +163,8 @@ module spk_tx_stream #(
   localparam SEQ_W = 16;
   localparam DESC_W = 264 + FUNC_W + TAG_W;
   localparam DESC_DEPTH = 8;
-  localparam BANK_DEPTH = DESC_DEPTH / 2;
   localparam SIDE_W = SEG_N * (18 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1;
   localparam CHK_W = SEG_N * (4 + FUNC_W);
-  localparam BUSY_W = 8;
-
-  genvar g;
 
   // --------------------------------------------------------------------------
   // Queues and arbitration
@@ -427,74 +423,32 @@ module spk_tx_stream #(
   // --------------------------------------------------------------------------
   // Descriptor queue and packer
   // --------------------------------------------------------------------------
-  // Descriptors alternate between two banks, so the packer sees the next two
-  // in order and can take both in one beat.
-  wire [                 1:0] bank_in_ready;
-  wire [                 1:0] bank_valid;
-  wire [          DESC_W-1:0] bank_data                                     [0:1];
-  wire [$clog2(BANK_DEPTH):0] bank_count                                    [0:1];
-  reg                         desc_wr_bank_reg;
-  reg                         desc_rd_bank_reg;
+  wire              desc_valid;
+  wire              desc_ready;
+  wire [DESC_W-1:0] desc_data;
+  wire              desc_next_valid;
+  wire              desc_next_ready;
+  wire [DESC_W-1:0] desc_next_data;
+  wire              side_valid;
+  wire [SIDE_W-1:0] side_data;
+  wire              slot_free;
 
-  wire                        desc_valid;
-  wire                        desc_ready;
-  wire [          DESC_W-1:0] desc_data;
-  wire                        desc_next_valid;
-  wire                        desc_next_ready;
-  wire [          DESC_W-1:0] desc_next_data;
-  wire                        side_valid;
-  wire [          SIDE_W-1:0] side_data;
-  wire                        slot_free;
-
-  wire                        desc_push = desc_in_valid && desc_in_ready;
-  wire                        desc_pop_one = desc_ready && !desc_next_ready;
-
-  assign desc_in_ready   = bank_in_ready[desc_wr_bank_reg];
-  assign desc_valid      = bank_valid[desc_rd_bank_reg];
-  assign desc_data       = bank_data[desc_rd_bank_reg];
-  assign desc_next_valid = &bank_valid;
-  assign desc_next_data  = bank_data[!desc_rd_bank_reg];
-  assign desc_count      = {1'b0, bank_count[0]} + {1'b0, bank_count[1]};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      desc_wr_bank_reg <= 1'b0;
-      desc_rd_bank_reg <= 1'b0;
-    end else begin
-      desc_wr_bank_reg <= desc_wr_bank_reg ^ desc_push;
-      desc_rd_bank_reg <= desc_rd_bank_reg ^ desc_pop_one;
-    end
-  end
-
-  // Bank 0 holds the even descriptors and bank 1 the odd ones.
-  spk_tx_fifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(BANK_DEPTH)
-  ) u_desc_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(desc_in_valid && !desc_wr_bank_reg),
-      .s_ready(bank_in_ready[0]),
-      .s_data (desc_in_data),
-      .m_valid(bank_valid[0]),
-      .m_ready(desc_next_ready || (desc_ready && !desc_rd_bank_reg)),
-      .m_data (bank_data[0]),
-      .count  (bank_count[0])
-  );
-
-  spk_tx_fifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(BANK_DEPTH)
-  ) u_desc_fifo_odd (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(desc_in_valid && desc_wr_bank_reg),
-      .s_ready(bank_in_ready[1]),
-      .s_data (desc_in_data),
-      .m_valid(bank_valid[1]),
-      .m_ready(desc_next_ready || (desc_ready && desc_rd_bank_reg)),
-      .m_data (bank_data[1]),
-      .count  (bank_count[1])
+  spk_tx_desc_queue #(
+      .DESC_W    (DESC_W),
+      .DESC_DEPTH(DESC_DEPTH)
+  ) u_desc_queue (
+      .clk            (clk),
+      .rst            (rst),
+      .desc_in_valid  (desc_in_valid),
+      .desc_in_ready  (desc_in_ready),
+      .desc_in_data   (desc_in_data),
+      .desc_valid     (desc_valid),
+      .desc_ready     (desc_ready),
+      .desc_data      (desc_data),
+      .desc_next_valid(desc_next_valid),
+      .desc_next_ready(desc_next_ready),
+      .desc_next_data (desc_next_data),
+      .desc_count     (desc_count)
   );
 
   spk_tx_packer #(
@@ -620,34 +574,24 @@ module spk_tx_stream #(
   // --------------------------------------------------------------------------
   // Busy per function
   // --------------------------------------------------------------------------
-  reg [BUSY_W-1:0] busy_count_reg[0:FUNC_N-1];
-
-  generate
-    for (g = 0; g < FUNC_N; g = g + 1) begin : g_count
-      wire [FUNC_W-1:0] func = g[FUNC_W-1:0];
-      wire [       2:0] add = {2'd0, p_acc_valid && (p_acc_func == func)} +
-                              {2'd0, np_acc_valid && (np_acc_func == func)} +
-                              {2'd0, cpl_acc_valid && (cpl_acc_func == func)};
-      wire [       2:0] sub = {2'd0, drop_valid && (drop_func == func)} +
-                              {2'd0, exit_valid[0] && (exit_func[0+:FUNC_W] == func)} +
-                              {2'd0, (SEG_N > 1) && exit_valid[SEG_N-1] &&
-                                     (exit_func[(SEG_N-1)*FUNC_W+:FUNC_W] == func)};
-
-      always @(posedge clk) begin
-        if (rst) begin
-          busy_count_reg[g] <= {BUSY_W{1'b0}};
-        end else begin
-          busy_count_reg[g] <= busy_count_reg[g] + {{(BUSY_W - 3) {1'b0}}, add} -
-              {{(BUSY_W - 3) {1'b0}}, sub};
-        end
-      end
-    end
-  endgenerate
-
-  generate
-    for (g = 0; g < FUNC_N; g = g + 1) begin : g_busy
-      assign txq_busy[g] = (busy_count_reg[g] != {BUSY_W{1'b0}});
-    end
-  endgenerate
+  spk_tx_busy #(
+      .SEG_N (SEG_N),
+      .FUNC_N(FUNC_N),
+      .FUNC_W(FUNC_W)
+  ) u_busy (
+      .clk          (clk),
+      .rst          (rst),
+      .p_acc_valid  (p_acc_valid),
+      .p_acc_func   (p_acc_func),
+      .np_acc_valid (np_acc_valid),
+      .np_acc_func  (np_acc_func),
+      .cpl_acc_valid(cpl_acc_valid),
+      .cpl_acc_func (cpl_acc_func),
+      .drop_valid   (drop_valid),
+      .drop_func    (drop_func),
+      .exit_valid   (exit_valid),
+      .exit_func    (exit_func),
+      .txq_busy     (txq_busy)
+  );
 
 endmodule

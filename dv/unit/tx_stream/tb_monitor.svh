@@ -100,7 +100,7 @@ always @(posedge clk) begin
       $display(
           "stage b_valid %b class %0d action %0d desc %0d p_valid %b np_valid %b cpl_valid %b take_valid %b",
           dut.u_stage.b_valid_reg, dut.u_stage.b_class_reg, dut.u_stage.action,
-          dut.u_desc_fifo.count, dut.u_queues.p_valid, dut.u_queues.np_valid,
+          dut.u_desc_queue.u_desc_fifo.count, dut.u_queues.p_valid, dut.u_queues.np_valid,
           dut.u_queues.cpl_valid, dut.take_valid);
       $display("packer cur %b beat %0d credit %0d desc_valid %b p_row %b cpl_row %b gcm_ready %b",
                dut.u_packer.cur_valid_reg, dut.u_packer.cur_beat_reg, dut.u_packer.credit_reg,

@@ -6,7 +6,7 @@ TX_STREAM_DIR   := dv/unit/tx_stream
 TX_STREAM_BUILD := $(BUILD_DIR)/tx_stream
 TX_STREAM_RTL   := $(addprefix $(RTL_DIR)/,spk_tx_stream.v spk_tx_queues.v spk_tx_queue.v \
                    spk_tx_np_queue.v spk_tx_arbiter.v spk_tx_stage.v spk_tx_packer.v \
-                   spk_tx_output.v spk_tx_fifo.v \
+                   spk_tx_output.v spk_tx_fifo.v spk_tx_desc_queue.v spk_tx_busy.v \
                    spk_ram_sp.v spk_ram_1r1w.v)
 TX_STREAM_TB    := $(TX_STREAM_DIR)/tb_tx_stream.sv dv/checkers/spk_tx_stream_chk.sv
 TX_STREAM_DEPS  := $(TX_STREAM_RTL) $(TX_STREAM_TB) $(RTL_DIR)/spk_defs.vh \
