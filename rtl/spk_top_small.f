@@ -36,6 +36,7 @@ rtl/spk_key_load.v
 rtl/spk_key_store.v
 rtl/spk_mmio.v
 rtl/spk_mmio_cpl.v
+rtl/spk_mmio_event.v
 rtl/spk_mmio_read.v
 rtl/spk_mmio_write.v
 rtl/spk_msix_err.v

@@ -199,7 +199,7 @@ bind spk_mmio spk_mmio_chk #(
     .ar_held               (ar_held),
     .ar_user               (ar_user),
     .b_err                 (b_err),
-    .be_full               (be_full),
+    .be_full               (u_event.be_full),
     .mx_req_valid          (mx_req_valid),
     .mx_req_ready          (mx_req_ready),
     .mx_req_write          (mx_req_write),

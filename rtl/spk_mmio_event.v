@@ -1,0 +1,129 @@
+// ============================================================================
+// spk_mmio_event.v : MMIO read and write error events
+// ============================================================================
+`include "spk_defs.vh"
+
+module spk_mmio_event #(
+    parameter FUNC_W = `SPK_FUNC_W,
+    parameter WQ_N   = 16
+) (
+    input wire clk,
+    input wire rst,
+    input wire link_reset,
+
+    // write errors
+    input wire              b_err,
+    input wire [FUNC_W-1:0] b_err_func,
+
+    // read errors and their request
+    input wire              rd_evt,
+    input wire [       2:0] rd_status,
+    input wire [FUNC_W-1:0] r_func,
+    // DW-aligned, so the two low bits are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [      31:0] r_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [      10:0] r_len,
+    input wire [       3:0] r_fbe,
+    input wire [       3:0] r_lbe,
+    input wire [      15:0] r_reqid,
+    input wire [       7:0] r_tag,
+    input wire [       2:0] r_attr,
+    input wire [       2:0] r_tc,
+
+    // error events
+    output wire              mmio_evt_valid,
+    output wire [FUNC_W-1:0] mmio_evt_func,
+    output wire [       3:0] mmio_evt_code,
+    output wire [     127:0] mmio_evt_hdr
+);
+
+  wire flush = rst || link_reset;
+
+  // Write errors wait behind read errors, which arrive with R beats that are
+  // never refused. The write has left the block, so its event carries no
+  // header.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire be_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire be_empty;
+  wire [FUNC_W-1:0] be_head;
+  wire be_pop = !be_empty && !rd_evt;
+
+  spk_rx_stream_fifo #(
+      .WIDTH(FUNC_W),
+      .DEPTH(WQ_N)
+  ) u_write_error_queue (
+      .clk      (clk),
+      .rst      (flush),
+      .push     (b_err),
+      .push_data(b_err_func),
+      .pop      (be_pop),
+      .head     (be_head),
+      .empty    (be_empty),
+      .full     (be_full)
+  );
+
+  // request header in wire byte order, address field holding the BAR0 offset
+  wire [127:0] r_req_hdr = {
+    32'd0,
+    r_addr[7:2],
+    2'b00,
+    r_addr[15:8],
+    r_addr[23:16],
+    r_addr[31:24],
+    (r_len == 11'd1) ? 4'h0 : r_lbe,
+    r_fbe,
+    r_tag,
+    r_reqid[7:0],
+    r_reqid[15:8],
+    r_len[7:0],
+    2'b00,
+    r_attr[1:0],
+    2'b00,
+    r_len[9:8],
+    1'b0,
+    r_tc,
+    1'b0,
+    r_attr[2],
+    2'b00,
+    8'h00
+  };
+
+  reg evt_valid_reg;
+  reg evt_read_reg;
+  reg [FUNC_W-1:0] evt_read_func_reg;
+  reg [FUNC_W-1:0] evt_write_func_reg;
+  reg [3:0] evt_read_code_reg;
+  reg [127:0] evt_hdr_reg;
+
+  always @(posedge clk) begin
+    if (flush) begin
+      evt_valid_reg <= 1'b0;
+      evt_read_reg  <= 1'b0;
+    end else begin
+      evt_valid_reg <= rd_evt || be_pop;
+      evt_read_reg  <= rd_evt;
+    end
+  end
+
+  // The read event fields load every cycle and the write event is picked at
+  // the outputs, so rd_evt drives a few flops and not the whole header.
+  always @(posedge clk) begin
+    evt_read_func_reg  <= r_func;
+    evt_write_func_reg <= be_head;
+    evt_read_code_reg  <= (rd_status == `SPK_CPL_UR) ? `SPK_EVT_UR : `SPK_EVT_CA_SENT;
+    evt_hdr_reg        <= {
+      r_req_hdr[103:96], r_req_hdr[111:104], r_req_hdr[119:112], r_req_hdr[127:120],
+      r_req_hdr[71:64],  r_req_hdr[79:72],   r_req_hdr[87:80],   r_req_hdr[95:88],
+      r_req_hdr[39:32],  r_req_hdr[47:40],   r_req_hdr[55:48],   r_req_hdr[63:56],
+      r_req_hdr[7:0],    r_req_hdr[15:8],    r_req_hdr[23:16],   r_req_hdr[31:24]
+    };
+  end
+
+  assign mmio_evt_valid = evt_valid_reg;
+  assign mmio_evt_func  = evt_read_reg ? evt_read_func_reg : evt_write_func_reg;
+  assign mmio_evt_code  = evt_read_reg ? evt_read_code_reg : `SPK_EVT_MMIO_WR;
+  assign mmio_evt_hdr   = evt_read_reg ? evt_hdr_reg : 128'd0;
+
+endmodule
