@@ -36,6 +36,7 @@ rtl/spk_key_load.v
 rtl/spk_key_store.v
 rtl/spk_mmio.v
 rtl/spk_mmio_cpl.v
+rtl/spk_mmio_event.v
 rtl/spk_mmio_read.v
 rtl/spk_mmio_write.v
 rtl/spk_msix_err.v
@@ -69,8 +70,11 @@ rtl/spk_rx_stream_side.v
 rtl/spk_rx_stream_skid.v
 rtl/spk_tdi.v
 rtl/spk_tdi_cmd.v
+rtl/spk_tdi_func.v
 rtl/spk_top.v
 rtl/spk_tx_arbiter.v
+rtl/spk_tx_busy.v
+rtl/spk_tx_desc_queue.v
 rtl/spk_tx_fifo.v
 rtl/spk_tx_np_queue.v
 rtl/spk_tx_output.v
