@@ -15,10 +15,12 @@ module spk_ram_1r1w #(
 );
 
   // Only the synthesis flow defines SPK_MACROS. Simulation keeps the array.
+  // Arrays of 4,096 bits or more go to macros, so that the small key store's
+  // 128 x 32 arrays are RAMs and not registers.
 `ifdef SPK_MACROS
   localparam ADDR_W = $clog2(DEPTH);
-  localparam FLOP_BITS = 4096;
-  localparam MACRO_MAP = (WIDTH * DEPTH > FLOP_BITS);
+  localparam MACRO_BITS = 4096;
+  localparam MACRO_MAP = (WIDTH * DEPTH >= MACRO_BITS);
 
   // --------------------------------------------------------------------------
   // Macro table

@@ -18,10 +18,8 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.60
 endif
 
-# The small key store has no RAM macros, since its 32-row arrays are kept
-# in registers, so it is packed like the GCM.
 ifeq ($(DESIGN_NICKNAME),key_store_small)
-export CORE_UTILIZATION = 45
+export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.60
 endif
 
