@@ -136,7 +136,7 @@ synth-models:
 # The wrappers on the macro models against plain arrays, for the RAM shapes
 # of both builds. Each entry is one-port width, depth, then 1R1W width, depth.
 SYN_RAM_SHAPES := 512:256:512:160 256:64:554:32 512:16:1024:8 128:128:256:160 \
-                  512:32:273:32 40:3000:64:300
+                  512:32:273:32 40:3000:64:300 128:32:256:16 256:16:256:16
 
 synth-ram-check:
 	@mkdir -p $(SYN_BUILD)/ram_tiles
