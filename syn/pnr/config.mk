@@ -18,9 +18,14 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.60
 endif
 
+# The small key store's 138 narrow RAM macros were packed against the die
+# edges, where the port wires could not get past them. Each now keeps its
+# whole halo on every side, which leaves channels between them.
 ifeq ($(DESIGN_NICKNAME),key_store_small)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 20
 export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 4 4
+export RTLMP_ARGS       = -halo_width 4 -halo_height 4 -use_full_halo -target_util $(PLACE_DENSITY)
 endif
 
 # The power table's register files sit in a corner, and with the platform's
