@@ -125,6 +125,9 @@ module spk_gcm_align #(
   reg  [         ROT_W-1:0] x_rot_reg                                                   [0:3];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The masks here and in the hashed beat below clear on reset. A one-cycle
+  // reset would otherwise write the bytes of the beat it cut off into the
+  // GHASH ring, where the next TLP hashes them as padding.
   always @(posedge clk) begin
     if (rst) begin
       x_valid_reg <= 1'b0;
@@ -133,8 +136,8 @@ module spk_gcm_align #(
     end
     x_data_reg        <= s_data;
     x_ks_reg          <= (ks_new & select_new) | (ks_old & ~select_new);
-    x_aad_mask_reg    <= s_aad_mask & {BYTES{s_valid}};
-    x_text_mask_reg   <= s_text_mask & {BYTES{s_valid}};
+    x_aad_mask_reg    <= s_aad_mask & {BYTES{s_valid && !rst}};
+    x_text_mask_reg   <= s_text_mask & {BYTES{s_valid && !rst}};
     x_sop_reg         <= s_sop;
     x_sop_byte_reg    <= s_sop_byte;
     x_old_decrypt_reg <= s_old_decrypt;
@@ -178,8 +181,8 @@ module spk_gcm_align #(
 
       always @(posedge clk) begin
         h_data_reg      <= s_hash_data;
-        h_aad_mask_reg  <= s_hash_aad_mask & {BYTES{s_hash_valid}};
-        h_text_mask_reg <= s_hash_text_mask & {BYTES{s_hash_valid}};
+        h_aad_mask_reg  <= s_hash_aad_mask & {BYTES{s_hash_valid && !rst}};
+        h_text_mask_reg <= s_hash_text_mask & {BYTES{s_hash_valid && !rst}};
         h_sop_reg       <= s_hash_sop;
         h_sop_byte_reg  <= s_hash_sop_byte;
         h_rot_reg[0]    <= s_hash_valid ? s_hash_rot_aad_old : {ROT_W{1'b0}};

@@ -24,8 +24,13 @@ module tb_gcm;
   // Clock, reset, device under test
   // --------------------------------------------------------------------------
   logic clk = 1'b0;
-  logic rst = 1'b1;
+  logic rst_init = 1'b1;
+  logic cut_reg = 1'b0;
+  logic rst;
   always #5 clk = !clk;
+
+  // The reset at the start, and the one-cycle cuts of the cut phase below
+  assign rst = rst_init || cut_reg;
 
   logic                s_msg_valid;
   logic                s_msg_ready;
@@ -204,6 +209,7 @@ module tb_gcm;
   // Descriptor driver
   // --------------------------------------------------------------------------
   int desc_index = 0;
+  int tag_msg = 0;  // next TLP whose tag is due
 
   always_comb begin
     s_msg_valid = !rst && (desc_index < messages.size());
@@ -226,7 +232,8 @@ module tb_gcm;
   end
 
   always @(posedge clk) begin
-    if (s_msg_valid && s_msg_ready) desc_index <= desc_index + 1;
+    if (cut_reg) desc_index <= tag_msg;
+    else if (s_msg_valid && s_msg_ready) desc_index <= desc_index + 1;
   end
 
   // --------------------------------------------------------------------------
@@ -359,6 +366,15 @@ module tb_gcm;
     end
     if (rst) begin
       beat_pending <= 1'b0;
+      if (cut_reg) begin
+        build_msg = tag_msg;
+        build_active = 0;
+        build_offset = 0;
+        idle_left <= 0;
+        expected_beats.delete();
+        disc_due.delete();
+        disc_value.delete();
+      end
     end else if (free) begin
       beat_t next_beat;
       if (idle_left > 0) begin
@@ -402,7 +418,6 @@ module tb_gcm;
   int failed = 0;
   int beat_errors = 0;
   int out_msg = 0;
-  int tag_msg = 0;
   longint last_out_cycle[int];
   bit msg_bad[int];
   int tag_gap_max = 0;
@@ -463,6 +478,40 @@ module tb_gcm;
       end
       tag_msg <= tag_msg + 1;
     end
+    if (cut_reg) begin : cut_forget
+      int resent[$];
+      foreach (last_out_cycle[i]) if (i >= tag_msg) resent.push_back(i);
+      foreach (resent[k]) last_out_cycle.delete(resent[k]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cuts
+  // --------------------------------------------------------------------------
+  // With +cuts=N the reset is raised for one cycle, up to N times, while
+  // TLPs of the sweep and corner phases are inside the datapath. Everything
+  // in flight is lost, and the TLPs from the first one without a tag are sent
+  // again after the cut, so each must still give its tag. The cut cycle falls
+  // at a random depth, and never during a key store write wave, whose rows a
+  // reset of the key store would end in the design.
+  int cut_limit = 0;
+  int cuts_done = 0;
+  int cut_lost = 0;
+
+  function automatic bit cut_phase(input int msg);
+    return msg < messages.size() &&
+        (messages[msg].phase == "sweep" || messages[msg].phase == "corner");
+  endfunction
+
+  always @(posedge clk) begin
+    cut_reg <= 1'b0;
+    if (!rst && cuts_done < cut_limit && desc_index > tag_msg && cut_phase(desc_index) &&
+        cut_phase(tag_msg) && !ks_gap_req && !ks_gap_grant && wave_cycle.size() == 0 &&
+        $urandom_range(63) == 0) begin
+      cut_reg <= 1'b1;
+      cuts_done <= cuts_done + 1;
+      cut_lost <= cut_lost + (desc_index - tag_msg);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -502,10 +551,11 @@ module tb_gcm;
     if (!$value$plusargs("idle=%d", random_idle_percent)) random_idle_percent = 0;
     if (!$value$plusargs("trace=%d", trace_cycles)) trace_cycles = 0;
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 2_000_000;
+    if (!$value$plusargs("cuts=%d", cut_limit)) cut_limit = 0;
     load_vectors(vector_path);
     $display("tb_gcm: %0d TLPs, DATA_W %0d, LANES %0d", messages.size(), DATA_W, LANES);
     repeat (4) @(posedge clk);
-    rst <= 1'b0;
+    rst_init <= 1'b0;
 
     wait (tag_msg == messages.size() || cycle > cycle_limit);
     repeat (LATENCY + 8) @(posedge clk);
@@ -553,6 +603,8 @@ module tb_gcm;
     end
     $display("tb_gcm: latency %0d cycles, tag gap %0d..%0d cycles", LATENCY, tag_gap_min,
              tag_gap_max);
+    $display("tb_gcm: %0d one-cycle resets cut %0d TLPs inside the datapath, each sent again",
+             cuts_done, cut_lost);
 
     if (tag_msg != messages.size()) begin
       failed += messages.size() - tag_msg;

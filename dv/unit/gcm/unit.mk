@@ -31,6 +31,7 @@ GCM_KEYW_rx_large  := 7
 GCM_KEYW_rx_small  := 5
 GCM_GEN_rx_large   := --decrypt-only
 GCM_GEN_rx_small   := --decrypt-only
+GCM_CUTS           := 40
 
 # The model is large C++, so the slow paths build without optimization.
 GCM_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(SIM_JOBS) --x-initial unique -I$(RTL_DIR) \
@@ -41,7 +42,8 @@ UNIT_TESTS += test-gcm
 
 # Both builds, and both again with the input hashed as on the receive side,
 # compile two at a time on four cores or more, each model taking about 80 s
-# of CPU.
+# of CPU. Each run also cuts TLPs inside the datapath with one-cycle resets
+# and sends them again, which the GHASH ring must survive clean.
 test-gcm: test-gcm-leaf
 	$(MAKE) --no-print-directory -j$(SIM_JOBS) test-gcm-large test-gcm-small test-gcm-rx_large \
 	  test-gcm-rx_small
@@ -71,4 +73,4 @@ $(GCM_BUILD)/%/Vtb_gcm: $(GCM_SRC) $(RTL_DIR)/spk_defs.vh
 
 test-gcm-large test-gcm-small test-gcm-rx_large test-gcm-rx_small: test-gcm-%: $(GCM_BUILD)/%/Vtb_gcm $(GCM_BUILD)/vectors_%.txt
 	$(GCM_BUILD)/$*/Vtb_gcm +verilator+rand+reset+2 +verilator+seed+$(GCM_SEED_$*) \
-	  +vectors=$(GCM_BUILD)/vectors_$*.txt +idle=10
+	  +vectors=$(GCM_BUILD)/vectors_$*.txt +idle=10 +cuts=$(GCM_CUTS)
