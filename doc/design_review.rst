@@ -676,3 +676,29 @@ cases below.
        pass. The random test with seed 24 failed before the change on two
        clear MRds of fenced functions, offered 13 and 33 cycles after the
        limit, and a read tag reused as a result.
+   * - 3
+     - A ``link_reset`` that cut stream TLPs off inside the receive GCM was
+       followed by a tag failure of the first stream TLP received after the
+       streams were keyed again, in the random test with events and seed
+       4004 (stream 1, whose functions went to ERROR and whose TLP was
+       lost). The registers that place beats into the GHASH ring took the
+       byte masks of a beat in the cycle of a one-cycle reset, because only
+       the valid bit before them was cleared, and wrote that beat's bytes
+       into the ring in the cycle after the reset. The ring is cleared only
+       as blocks are hashed, so the bytes stayed until the next stream TLP
+       hashed them as padding. The transmit GCM has the same registers.
+     - high
+     - The mask registers of both GHASH inputs, the received beat and the
+       ciphertext out, are cleared by the reset like the valid bit, so a
+       reset of any length leaves the ring empty. Specification section
+       11.2 now gives what ``link_reset`` clears in the receive path and
+       that a TLP is taken on ``s_rx`` from the first cycle after it.
+     - ``make test-gcm``, where 40 one-cycle resets in each build cut TLPs
+       inside the datapath at random depths and the TLPs are sent again,
+       failed before the change in the small receive build (six wrong
+       tags, then the checker's tag gap assertion) and in the small transmit
+       build (two wrong tags), and passes in every build after it. ``make test-top-random-events-4004``,
+       ``make test-top-link-reset-gcm`` and
+       ``make test-top-link-reset-gcm-small`` (``link_reset`` raised while a
+       stream TLP is inside the receive GCM at each depth),
+       ``make test-top-random-events``.

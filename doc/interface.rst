@@ -1750,6 +1750,25 @@ credit returns are low, new DMA requests get SLVERR, and no new MMIO
 transaction starts. MMIO transactions already started finish on AXI and their
 responses are discarded. Scrub handshakes continue.
 
+In the receive path ``link_reset`` discards, from its first cycle, every TLP
+and every part of a TLP held in the parser, the router, the receive stream
+engine and the receive GCM. That is the open TLP on ``s_rx``, the headers,
+side records and end records waiting for a verdict, the verdicts and
+completion verdicts not yet given, the posted and non-posted buffers, the
+pending credit returns, and in the GCM the descriptors, the round keys and
+hash key powers read for them, the keystream, the partial GHASH blocks and
+accumulators and the tags not yet taken. A TLP cut off this way is
+discarded whole, like the TLPs in the receive buffers, and its credits are
+not returned (section 2.4). Every key is zeroized, so a stream TLP is
+received again only once firmware has loaded its key, which sets its
+expected counter to the start value (section 3.3). A ``link_reset`` of one
+cycle clears exactly as much as a longer one.
+
+``s_rx_ready`` may be high again from the first cycle in which
+``link_reset`` is low, and a TLP taken on ``s_rx`` in that cycle or later is
+received as after ``rst``: its checks, its decryption and its tag depend only
+on its own beats and its key, never on a TLP that ``link_reset`` cut off.
+
 11.3 Function-level reset
 -------------------------
 

@@ -177,15 +177,24 @@ TOP_TESTS += test-$(word 1,$(1))
 endef
 $(foreach case,$(TOP_CASES),$(eval $(call top_case,$(subst :, ,$(case)))))
 
-# The random test with the events whose outcome the design still gets wrong.
-# Its seed draws ten stream failures, and UNLOCK may wait out a completion
-# timeout and orphan hold of about 165,000 cycles after each, so the limit
-# covers those waits on top of four passing runs of 70,000 cycles.
-.PHONY: test-top-random-events
+# The random test of the small build with events between its epochs: tag
+# failures, counter mismatches, locked writes, function-level resets of locked
+# and unlocked functions and one link_reset. Seed 24 draws ten stream
+# failures, and UNLOCK may wait out a completion timeout and orphan hold of
+# about 165,000 cycles after each, so the limit covers those waits on top of
+# four passing runs of 70,000 cycles. Seed 4004 cuts stream TLPs off inside
+# the receive GCM with a link_reset of one cycle and then brings its streams
+# up again, and runs with the same limit.
+RANDOM_EVENT_KINDS := tag_failure,counter_mismatch,locked_write,flr_locked,flr_unlocked,link_reset
+
+.PHONY: test-top-random-events test-top-random-events-4004
 test-top-random-events: $(TOP_BUILD)/small/Vtb
-	$(call top_run,top-random-small,small,24,1950000) \
-	    +random_kinds=tag_failure,counter_mismatch,locked_write,flr_locked,flr_unlocked,link_reset
+	$(call top_run,top-random-small,small,24,1950000) +random_kinds=$(RANDOM_EVENT_KINDS)
 TOP_TESTS += test-top-random-events
+
+test-top-random-events-4004: $(TOP_BUILD)/small/Vtb
+	$(call top_run,top-random-small,small,4004,1950000) +random_kinds=$(RANDOM_EVENT_KINDS)
+TOP_TESTS += test-top-random-events-4004
 
 # ----------------------------------------------------------------------------
 # Top-level tests in the event simulator
