@@ -197,6 +197,7 @@ TEST_USES += test-top-random-events=$(TOP_BUILD)/small/Vtb
 test-top-random-events-4004: $(TOP_BUILD)/small/Vtb
 	$(call top_run,top-random-small,small,4004,1950000) +random_kinds=$(RANDOM_EVENT_KINDS)
 TOP_TESTS += test-top-random-events-4004
+TEST_USES += test-top-random-events-4004=$(TOP_BUILD)/small/Vtb
 
 # ----------------------------------------------------------------------------
 # Top-level tests in the event simulator
