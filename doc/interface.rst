@@ -1877,8 +1877,8 @@ the top-level tests in the large build.
 An idle beat is a cycle between the first and the last beat of the run in
 which the stream carries no beat although traffic is waiting.
 
-12.3 Known limit
-----------------
+12.3 Known limits
+-----------------
 
 The receive half of the idle-beat target cannot be met with the 64-bit MMIO
 master. A 256-byte posted write arrives in 5 beats, which is 51 bytes per
@@ -1887,6 +1887,16 @@ receive beats are idle in steady state. No buffer hides this, because 20,000
 such writes carry 5.1 MB. The test measures the target and the miss is
 listed as a known issue. Full-rate receive traffic that the design supports
 is completion data, which is measured as well.
+
+The router looks up one completion per cycle, so a beat in which two
+completions start takes two cycles, and ``s_rx_ready`` is low in the cycle
+after it. Two completions start in one beat only when the first one starts
+and ends in segment 0, so it has at most eight DWs with its header. The
+block's reads are whole rows at aligned addresses and their completions are
+split at the read completion boundary, so such a completion either carries
+no data, with a status that ends its read, or is an unexpected completion.
+Neither occurs in normal traffic, and the router keeps one lookup port. The
+cost is one cycle for each such beat.
 
 12.4 Receive rows and completion buffer
 ---------------------------------------
@@ -2016,7 +2026,7 @@ section 12.1. The verdict queue adds nothing to it, because it takes at most
 one end record per cycle and each record leaves within the tag delay of its
 last beat. Backpressure anywhere on the path stops the lookup at the router
 while these places are full, so it never raises the count. Two completion
-starts in one beat are looked up in two cycles.
+starts in one beat are looked up in two cycles (section 12.3).
 
 13 MSI-X, error reporting and DOE
 =================================
