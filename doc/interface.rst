@@ -1889,14 +1889,14 @@ listed as a known issue. Full-rate receive traffic that the design supports
 is completion data, which is measured as well.
 
 The router looks up one completion per cycle, so a beat in which two
-completions start takes two cycles, and ``s_rx_ready`` is low in the cycle
-after it. Two completions start in one beat only when the first one starts
-and ends in segment 0, so it has at most eight DWs with its header. The
-block's reads are whole rows at aligned addresses and their completions are
-split at the read completion boundary, so such a completion either carries
-no data, with a status that ends its read, or is an unexpected completion.
-Neither occurs in normal traffic, and the router keeps one lookup port. The
-cost is one cycle for each such beat.
+completions start costs one more cycle, in which ``s_rx_ready`` is low. That
+cycle falls within the four cycles after the beat is taken. Two completions
+start in one beat only when the first one starts and ends in segment 0, so it
+has at most eight DWs with its header. The block's reads are whole rows at
+aligned addresses and their completions are split at the read completion
+boundary, so such a completion either carries no data, with a status that
+ends its read, or is an unexpected completion. Neither occurs in normal
+traffic, and the router keeps one lookup port.
 
 12.4 Receive rows and completion buffer
 ---------------------------------------
