@@ -414,6 +414,31 @@ def mmio_shapes():
 
 
 @case
+def mmio_read_sizes():
+    # 4 KiB read: one 8-beat burst and one completion per 64-byte block
+    read = tlps.mem_read(0, 0x80002000, 4096, 3)
+    assert read.length == 1024 and tlps.pack(read)[3] == 0
+    reads, blocks = mmio_read_plan(0x2000, read)
+    assert reads == [(0x2000 + 64 * n, 8) for n in range(64)]
+    assert [b["byte_count"] for b in blocks] == [4096 - 64 * n for n in range(64)]
+
+    # no enabled byte: one beat of its DW, byte count 1
+    env = Environment(Params("large"), 3)
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    data = env.mem_read(0, 0x104, 4, fbe=0)
+    assert data[7] == 0 and data[3] == 1
+    env.submit(data)
+    entry = env.mmio_reads[0]
+    assert (entry["addr"], entry["beats"]) == (0x104, 1)
+    assert env.pending[data[6]]["disp"].read_blocks[0]["byte_count"] == 1
+
+    # the tag of that read is skipped when the tags wrap
+    env.next_tag = data[6]
+    assert env.alloc_tag() == (data[6] + 1) & 0xFF
+
+
+@case
 def credits_of_tlps():
     assert tlps.credits(tlps.mem_write(0, 0x100, bytes(68))) == \
         {"ph": 1, "pd": 5, "nph": 0, "npd": 0}

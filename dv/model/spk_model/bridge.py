@@ -63,7 +63,7 @@ def _mem_rd(args):
     f, offset, nbytes = _int(args[0]), _int(args[1]), _int(args[2])
     opts = _opts(args[4:])
     kw = {}
-    for name in ("key_set", "address"):
+    for name in ("key_set", "address", "fbe"):
         if name in opts:
             kw[name] = _int(opts[name])
     if "poison" in opts:

@@ -223,8 +223,13 @@ class Environment:
     # Sending to the block
     # ------------------------------------------------------------------------
     def alloc_tag(self):
-        tag = self.next_tag
-        self.next_tag = (self.next_tag + 1) & 0xFF
+        # A tag still awaiting its completion is skipped, as a host never
+        # reuses an outstanding tag. Long runs wrap the tags within one read.
+        for _ in range(256):
+            tag = self.next_tag
+            self.next_tag = (self.next_tag + 1) & 0xFF
+            if tag not in self.pending:
+                break
         return tag
 
     def protect(self, tlp, stream, key_set=None, counter=None, bad_tag=False, discard=0,
@@ -456,10 +461,14 @@ class Environment:
         tlp = tlps.completion(HOST_RID, self.ep.cfg.rid(f), tag, tlps.CPL_SC, 4, 0, bytes(4))
         return self.protect(tlp, stream)
 
-    def mem_read(self, f, offset, nbytes, stream=None, key_set=None, address=None, poison=False):
+    def mem_read(self, f, offset, nbytes, stream=None, key_set=None, address=None, poison=False,
+                 fbe=None):
         addr = self.ep.cfg.func_bar(f) + offset if address is None else address
         tlp = tlps.mem_read(HOST_RID, addr, nbytes, self.alloc_tag())
         tlp.ep = int(poison)
+        # a one-DW read with no enabled byte
+        if fbe is not None:
+            tlp.first_be = fbe
         return self.protect(tlp, stream, key_set)
 
     # ------------------------------------------------------------------------
