@@ -112,6 +112,8 @@ top-rx-status                                  Completion statuses, poisoned dat
 top-rx-kinds                                   Atomic requests, CplLk, MRdLk, a message on a stream, and
                                                the completions after a poisoned one
 top-rx-mixed                                   Mixed receive traffic at full rate, two starts per beat
+top-np-drain                                   Long non-posted traffic against a slow MMIO target, every
+                                               non-posted credit back at the end
 top-perf-*                                     Throughput and latency targets
 top-msix, top-msix-small, top-msix-burst       MSI-X table, PBA, masking and messages
 top-aer, top-aer-timeout                       AER logging, messages and completion timeout
@@ -161,10 +163,22 @@ The receive sweeps and the full-rate test are shaped by the rules below.
 - top-rx-mixed fills the link queue in bursts of completions, posted writes
   and reads of 4 to 256 bytes, clear and on a stream. Only a clear TLP of at
   most 8 DW fits in segment 0 beside a second start, which is a write of up to
-  20 bytes, a read, or a completion without data (UR status). The test fails
-  on any beat refused while the credits allow it to be offered, beats in
-  which two TLPs end included, and on a pair with a completion that it never
-  sent.
+  20 bytes, a read, or a completion without data (UR status). A beat with
+  two completion starts may cost one refused cycle, its own or one within the
+  four cycles after it is taken, which is the known limit of the interface
+  specification, section 12.3. The test fails on any other beat refused while the credits allow it
+  to be offered, beats in which two TLPs end included, on a beat with two
+  completion starts that costs more, and on a pair with a completion that it
+  never sent. It prints how many beats had two completion starts.
+- top-np-drain sends MMIO reads of every length from 1
+  to 1,024 DW, trimmed by their byte enables, and reads with no enabled byte,
+  then 19,200 more non-posted TLPs, of which one in eight is a short read and
+  the rest configuration writes. The MMIO target answers after 40 to 240
+  cycles and takes an address in 40% of cycles. A leak of one credit per
+  1,000 TLPs would use up the 16 header credits after 16,000 non-posted TLPs,
+  and the 16 data credits after 16,000 configuration writes, and the run is
+  longer than that. At the end every advertised non-posted header and data
+  credit must have been returned.
 - top-tx-two-starts sends the clear MRds of one-beat DMA reads on eight AXI IDs,
   one-beat DMA writes, MSI-X messages and configuration completions of the PF
   and two VFs back to back, with wide credit windows, first with ``m_tx_ready``

@@ -26,22 +26,51 @@ longint rx_refused = 0;
 longint rx_two_ends = 0;
 bit rx_beat_held = 0;
 
+// The router looks up one completion per cycle, so a beat with two completion
+// starts may cost one refused cycle, either its own or one within the four
+// cycles after it is taken. Every other refused cycle is counted.
+longint rx_cpl_pairs = 0;
+longint rx_cpl_pair_waits = 0;
+longint rx_refused_other = 0;
+bit rx_pair_spare = 0;
+longint unsigned rx_pair_due[$];
+
 function automatic bit rx_both_end(input logic [SEG_N-1:0] sop, input logic [SEG_N-1:0] eop);
   return SEG_N > 1 && sop[SEG_N-1] && &eop;
 endfunction
 
+function automatic bit rx_two_cpl_starts();
+  return SEG_N > 1 && &s_rx_sop && rx_class(s_rx_data[255:0]) == 2
+         && rx_class(s_rx_data[256*(SEG_N-1)+:256]) == 2;
+endfunction
+
 always @(posedge clk) begin
+  while (rx_pair_due.size() != 0 && rx_pair_due[0] < cycle) void'(rx_pair_due.pop_front());
   if (!rst && !link_reset && s_rx_valid) begin
-    if (!rx_beat_held && rx_both_end(s_rx_sop, s_rx_eop)) begin
-      rx_two_ends++;
+    if (!rx_beat_held) begin
+      if (rx_both_end(s_rx_sop, s_rx_eop)) rx_two_ends++;
+      rx_pair_spare = rx_two_cpl_starts();
+      if (rx_pair_spare) rx_cpl_pairs++;
     end
     rx_beat_held = !s_rx_ready;
     rx_offered++;
     if (!s_rx_ready) begin
       rx_refused++;
-      if (rx_refused <= 8)
-        $display("%0d rx refused sop %b eop %b ptr %o %h", cycle, s_rx_sop, s_rx_eop,
-                 s_rx_eop_ptr, s_rx_data[255:0]);
+      if (rx_pair_due.size() != 0) begin
+        void'(rx_pair_due.pop_front());
+        rx_cpl_pair_waits++;
+      end else if (rx_pair_spare) begin
+        rx_pair_spare = 0;
+        rx_cpl_pair_waits++;
+      end else begin
+        rx_refused_other++;
+        if (rx_refused_other <= 8)
+          $display("%0d rx refused sop %b eop %b ptr %o %h", cycle, s_rx_sop, s_rx_eop,
+                   s_rx_eop_ptr, s_rx_data[255:0]);
+      end
+    end else begin
+      if (rx_pair_spare) rx_pair_due.push_back(cycle + 4);
+      rx_pair_spare = 0;
     end
   end else begin
     rx_beat_held = 0;
@@ -324,7 +353,7 @@ task automatic rx_mixed_item(input int func);
 endtask
 
 task automatic test_rx_mixed(input int rounds);
-  longint offered, refused, two_ends;
+  longint offered, refused, other, two_ends, pairs, waits;
   enumerate(6);
   for (int f = 0; f < 3; f++) set_mps(f, 1);
   wait_idle();
@@ -334,7 +363,10 @@ task automatic test_rx_mixed(input int rounds);
   u_mmio.latency_max = 2;
   offered = rx_offered;
   refused = rx_refused;
+  other = rx_refused_other;
   two_ends = rx_two_ends;
+  pairs = rx_cpl_pairs;
+  waits = rx_cpl_pair_waits;
 
   for (int round = 0; round < rounds; round++) begin
     // reads outstanding, their completions held by the host
@@ -350,16 +382,114 @@ task automatic test_rx_mixed(input int rounds);
 
   offered = rx_offered - offered;
   refused = rx_refused - refused;
+  other = rx_refused_other - other;
   two_ends = rx_two_ends - two_ends;
-  $display("receive beats offered %0d, refused %0d, beats with two ends %0d",
-           offered, refused, two_ends);
+  pairs = rx_cpl_pairs - pairs;
+  waits = rx_cpl_pair_waits - waits;
+  $display("receive beats offered %0d, refused %0d, beats with two ends %0d", offered, refused,
+           two_ends);
+  $display("beats with two completion starts %0d, %0d of them took a second cycle", pairs,
+           waits);
   $display("two starts p/np/cpl first x second: %p", rx_pairs);
-  check(refused == 0, $sformatf("%0d of %0d receive beats refused within the credits",
-                                refused, offered));
+  check(other == 0, $sformatf("%0d of %0d receive beats refused within the credits, other than a second cycle of two completion starts",
+                              other, offered));
+  check(pairs != 0, "no beat with two completion starts was sent");
   check(rx_pairs[0][2] != 0 && rx_pairs[2][0] != 0 && rx_pairs[2][1] != 0
         && rx_pairs[2][2] != 0, $sformatf("a pair with a completion was never sent: %p",
                                           rx_pairs));
   check_if_status(2);
+  check_stream_status(1);
+endtask
+
+// ----------------------------------------------------------------------------
+// Non-posted drain against a slow MMIO target
+// ----------------------------------------------------------------------------
+// MMIO reads of every length, then a long mix of short reads and configuration
+// writes, which take a non-posted data credit each. At the end every
+// non-posted credit must be back with the controller.
+localparam int NPH_CREDITS = 16;
+
+longint np_reads = 0;
+longint np_writes = 0;
+longint np_most_headers = 0;
+longint np_most_data = 0;
+
+function automatic longint np_held_headers();
+  return u_link.rx_used_nph - u_link.rx_ret_nph;
+endfunction
+
+function automatic longint np_held_data();
+  return u_link.rx_used_npd - u_link.rx_ret_npd;
+endfunction
+
+always @(posedge clk) begin
+  if (np_held_headers() > np_most_headers) np_most_headers = np_held_headers();
+  if (np_held_data() > np_most_data) np_most_data = np_held_data();
+end
+
+// Read of dws DWs, trimmed by its byte enables at either end. The PF and VF 1
+// read in clear and VF 2 on its stream.
+task automatic np_read(input int func, input int dws, input int shift = 0, input int trim = 0,
+                       input string extra = "");
+  int offset;
+  offset = mmio_offset(func, 4 * dws);
+  host($sformatf("mem_rd %0d %0d %0d %s %s", func, offset + shift, 4 * dws - shift - trim,
+                 func == 2 ? "o" : "c", extra));
+  np_reads++;
+endtask
+
+task automatic np_cfg_write(input int func);
+  host($sformatf("cfg_wr %0d 0x04 3 %0d", func, func == 0 ? 6 : 4));
+  np_writes++;
+endtask
+
+task automatic test_np_drain(input int items);
+  longint headers_back, data_back;
+  enumerate(6);
+  stream_up(1);
+  bring_up(2, 1);
+  void'(py("set latency_check 0"));
+  u_mmio.latency_min = 40;
+  u_mmio.latency_max = 240;
+  u_mmio.ready_pct = 40;
+  np_most_headers = 0;
+  np_most_data = 0;
+
+  // every length from 1 to 1024 DW, at most four reads held at once, so that
+  // no head waits for credits behind 4 KiB reads
+  for (int dws = 1; dws <= 1024; dws++) begin
+    int shift, trim;
+    shift = $urandom_range(3);
+    trim = $urandom_range(3);
+    if (dws == 1 && shift + trim > 3) trim = 3 - shift;
+    while (np_held_headers() + u_link.queue.size() >= 4) @(posedge clk);
+    np_read(dws % 3, dws, shift, trim);
+  end
+  np_read(0, 1, 0, 0, "fbe=0");
+  np_read(2, 1, 0, 0, "fbe=0");
+  $display("length sweep done at cycle %0d", cycle);
+
+  // one read in eight, the rest configuration writes of the PF and VF 1
+  for (int n = 0; n < items; n++) begin
+    while (u_link.queue.size() >= 8) @(posedge clk);
+    if (n % 8 == 0) np_read(n % 3, $urandom_range(3) == 0 ? $urandom_range(1, 64)
+                                                          : $urandom_range(1, 4),
+                            $urandom_range(1), $urandom_range(1));
+    else np_cfg_write(n % 2);
+  end
+  wait_idle(100000);
+
+  wait_cycles(64);
+  headers_back = NPH_CREDITS - np_held_headers();
+  data_back = NPD_CREDITS - np_held_data();
+  $display("non-posted TLPs %0d: %0d MMIO reads, %0d configuration writes", np_reads + np_writes,
+           np_reads, np_writes);
+  $display("most held: %0d of %0d header and %0d of %0d data credits", np_most_headers,
+           NPH_CREDITS, np_most_data, NPD_CREDITS);
+  check(headers_back == NPH_CREDITS && data_back == NPD_CREDITS,
+        $sformatf("after the drain %0d of %0d non-posted header and %0d of %0d data credits back",
+                  headers_back, NPH_CREDITS, data_back, NPD_CREDITS));
+  for (int f = 0; f < 3; f++) check_if_status(f);
   check_stream_status(1);
 endtask
 
@@ -369,7 +499,7 @@ endtask
 function automatic bit is_rx_test(input string name);
   case (name)
     "top-rx-latency", "top-rx-latency-small", "top-cpl-split", "top-rx-status", "top-rx-kinds",
-        "top-rx-mixed":
+        "top-rx-mixed", "top-np-drain", "top-np-drain-small":
     return 1;
     default: return 0;
   endcase
@@ -382,6 +512,7 @@ task automatic run_test_rx(input string name);
     "top-rx-status": test_rx_status();
     "top-rx-kinds": test_rx_kinds();
     "top-rx-mixed": test_rx_mixed(40);
+    "top-np-drain", "top-np-drain-small": test_np_drain(19200);
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

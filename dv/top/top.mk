@@ -169,6 +169,16 @@ TOP_CASES += \
     top-msix-fair:large:78:6000 \
     top-tx-two-starts:large:82:20000
 
+# Non-posted drain against a slow MMIO target. The large build advertises 16
+# non-posted header and 16 data credits, so a leak of one credit per 1,000 TLPs
+# would take every header credit after 16 x 1,000 = 16,000 non-posted TLPs and
+# every data credit after 16,000 configuration writes. The run sends 1,026
+# reads of the length sweep and 19,200 more TLPs, 2,400 reads and 16,800
+# configuration writes, so 20,226 non-posted TLPs in all. It takes 1,710,735
+# cycles.
+TOP_CASES += \
+    top-np-drain:large:83:7000000
+
 define top_case
 .PHONY: test-$(word 1,$(1))
 test-$(word 1,$(1)): $(TOP_BUILD)/$(word 2,$(1))/Vtb
