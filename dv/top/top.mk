@@ -175,9 +175,11 @@ TOP_CASES += \
 # every data credit after 16,000 configuration writes. The run sends 1,026
 # reads of the length sweep and 19,200 more TLPs, 2,400 reads and 16,800
 # configuration writes, so 20,226 non-posted TLPs in all. It takes 1,710,735
-# cycles.
+# cycles. The small build advertises 8 of each, so the same run covers it
+# twice over.
 TOP_CASES += \
-    top-np-drain:large:83:7000000
+    top-np-drain:large:83:7000000 \
+    top-np-drain-small:small:84:7000000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
