@@ -692,7 +692,23 @@ cases below.
        pass. The random test with seed 24 failed before the change on two
        clear MRds of fenced functions, offered 13 and 33 cycles after the
        limit, and a read tag reused as a result.
-   * - 3
+
+9 Receive defects from random and credit tests
+==============================================
+
+The random test with events and the credit limit tests of the small build
+found the receive faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
      - A ``link_reset`` that cut stream TLPs off inside the receive GCM was
        followed by a tag failure of the first stream TLP received after the
        streams were keyed again, in the random test with events and seed
