@@ -139,14 +139,18 @@ clock period and the layout constraints stay as they are. Each figure is
 given at the plain constraint (the reported slack plus the margin), so a
 design at +100 ps or more met the shortened clock. Synthesis trades spare
 time for area, so most figures sit just above +100 ps. Every unit meets the
-target. spk_top misses it: it reached +78 ps before the completion verdict
-queue of the receive stream engine was added, and -162 ps after, because the
-queue's output reaches the DMA release logic in the same cycle. With a path
-that far short, synthesis relaxes its aim for the whole clock. Every design
-was synthesized on this release's RTL, the top on the large build, except
-spk_rx_stream, whose figure predates the last change of its two-push FIFO
-(the array sized to a power of two). Figures of repeated runs differ by tens
-of picoseconds.
+target. spk_top misses it at +75 ps. Its worst path was the completion
+verdict queue of the receive stream engine into the DMA release count
+(-162 ps in the previous release). The queue now keeps its head in a register
+loaded a cycle ahead, and the latest path of the top is the receive GCM's
+issue count (`ks_issued_reg` through the keystream credit compare and back).
+spk_rx_stream, spk_dma and spk_top were synthesized on this release's RTL
+before the split of spk_tdi, spk_tx_stream and spk_mmio into submodules and
+the reset of the GCM aligner's byte masks. The other figures come from the
+previous release's RTL, and
+spk_msix_err, spk_tx_stream, spk_tdi, spk_mmio and spk_gcm have changed
+since without a new run. Figures of repeated runs differ by tens of
+picoseconds.
 
 | Design | Slack at 2,083 ps (ps) | Cells | Macros | Worst path |
 |---|---|---|---|---|
@@ -154,7 +158,7 @@ of picoseconds.
 | spk_key_store | +124 | 58,538 | 92 | key load power register to the wide register |
 | spk_rx_parser | +132 | 9,455 | 0 | received data to the error flag register |
 | spk_rx_router | +101 | 18,088 | 0 | interface state input to the held completion data |
-| spk_rx_stream | +124 | 80,199 | 40 | router header input to the open tag of the beat decode |
+| spk_rx_stream | +103 | 86,768 | 40 | router start flag input to the open tag of the beat decode |
 | spk_tx_stream | +153 | 107,644 | 26 | output FIFO write pointer to its bypass register |
 | spk_dma | +108 | 90,295 | 16 | verdict tag input to the release head |
 | spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory |
@@ -163,7 +167,7 @@ of picoseconds.
 | spk_apb | +804 | 2,321 | 0 | APB address to the key data register |
 | spk_msix_err | +111 | 94,392 | 12 | AER event kind to the AER log |
 | spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable |
-| spk_top, large build | -162 | 1,909,059 | 287 | read pointer of the receive stream engine's completion verdict queue to the DMA release count, across the two units |
+| spk_top, large build | +75 | 1,908,929 | 287 | receive GCM issue count through the keystream credit compare back to itself |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
@@ -180,24 +184,29 @@ with the macros placed by the flow. The blocks are routed up to M6, so the
 top's power grid and wires cross them on M7. The layout constraints time the
 ports against a virtual copy of the clock that follows the clock tree's
 arrival at the registers, with separate minimum and maximum delays on every
-port. The small key store and the small top were not laid out in this
-release, so `make pnr` fails.
+port. The RAM wrappers map an array of 4,096 bits or more to a macro, so
+the small key store's 46 arrays of 128 by 32 bits are 138 RAM macros. The
+small top was not laid out in this release (its run was stopped in global
+placement), so `make pnr` fails. The GCM layouts below ran on the RTL before
+the reset of the GCM aligner's byte masks, and their equivalence and the
+large key store were not run again in this release.
 
 | Layout | Cells (repair buffers) | Macros | Area (µm², utilisation) | Routed, DRC | WC setup / hold (ps) | BC setup / hold (ps) | Equivalence | Measured by |
 |---|---|---|---|---|---|---|---|---|
 | spk_key_store, large build | 128,909 (65,341) | 92 | 46,279 (34.6%) | yes, 0 | +34.3 / +54.7 | +505.0 / +4.8 | equal | `make pnr-key_store` |
 | spk_gcm, small build, transmit | 677,746 (137,970) | 46 | 81,074 (55.5%) | yes, 0 | +191.6 / +23.7 | +616.2 / +17.0 | equal, unit by unit | `make pnr-gcm` |
 | spk_gcm, small build, receive | 687,165 (147,015) | 46 | 81,426 (55.7%) | yes, 0 | +164.7 / +21.0 | +610.4 / +9.4 | equal, unit by unit | `make pnr-gcm_rx` |
-| spk_key_store, small build | not laid out | | | | | | | `make pnr-key_store_small` |
-| spk_top, small build | not laid out | | | | | | | `make pnr-top_small` |
+| spk_key_store, small build | 96,607 (36,238) | 138 | 20,039 in an 80,556 core (24.9%) | yes, 0 | +241.8 / +18.0 | +669.3 / +7.6 | equal | `make pnr-key_store_small` |
+| spk_top, small build | not laid out, stopped in global placement (228,868 cells, 77 RAM macros and the 3 blocks after synthesis) | | | | | | RTL to synthesized netlist equal | `make pnr-top_small` |
 
 The gate-level checks run the synthesized netlist of the small top in the
-event simulator. They were run on netlists synthesized before the last
-change of the layout flow (unread RAM macros kept).
+event simulator. They ran on this release's RTL before the split of
+spk_tdi, spk_tx_stream and spk_mmio and the reset of the GCM aligner's byte
+masks.
 
 | Check | Netlist | Result | Measured by |
 |---|---|---|---|
-| top-stream-small sequence, seed 14 | small top (222,816 cells), GCMs and key store as RTL | 6,248 checks passed, 0 failed | `make test-top-stream-gate` |
+| top-stream-small sequence, seed 14 | small top (228,868 cells), GCMs and key store as RTL | 6,349 checks passed, 0 failed | `make test-top-stream-gate` |
 | Reset from unknown register values, then 200 idle cycles | small top with the netlists of both GCMs and the small key store | every control output known | `make test-top-reset-gate` |
 
 `make formal` gave the results below. Each proof runs at two functions, two
