@@ -11,6 +11,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -33,9 +34,10 @@ def usable_cores():
 
 
 # The limit only stops a run that hangs outside the cycle watchdogs. A gcm
-# mutant builds five simulators, one at a time below four cores, and one ran
-# past 1500 s on a loaded machine, so the limit grows as 8 / cores.
-LIMIT_S = 1500 * max(1, 8 // usable_cores())
+# mutant builds five simulators, one at a time below four cores, and gcm and
+# msix_err mutants ran past 1500 s beside the top-level builds, so the limit
+# is 2400 s and grows as 8 / cores.
+LIMIT_S = 2400 * max(1, 8 // usable_cores())
 
 
 # Seconds of each test target, so that the mutants whose tests take longest
@@ -76,12 +78,20 @@ def run_one(row):
     lines[number] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
     log = os.path.join(work, "test.log")
+    # The test runs in a session of its own, so that a time-out stops the
+    # simulator under make too and the log is read after its last line.
     try:
         with open(log, "w") as out:
-            subprocess.run(["make", "--no-print-directory", row["test"],
-                            "RTL_DIR=" + os.path.join(work, "rtl"),
-                            "BUILD_DIR=" + os.path.join(work, "build")],
-                           stdout=out, stderr=subprocess.STDOUT, timeout=LIMIT_S)
+            proc = subprocess.Popen(["make", "--no-print-directory", row["test"],
+                                     "RTL_DIR=" + os.path.join(work, "rtl"),
+                                     "BUILD_DIR=" + os.path.join(work, "build")],
+                                    stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                proc.wait(timeout=LIMIT_S)
+            except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                raise
     except subprocess.TimeoutExpired:
         # The time limit itself kills nothing, but a failure that the test
         # reported before it ran out still counts.
