@@ -2018,6 +2018,26 @@ last beat. Backpressure anywhere on the path stops the lookup at the router
 while these places are full, so it never raises the count. Two completion
 starts in one beat are looked up in two cycles.
 
+Configuration requests leave the beat stream at the router and wait for the
+configuration space in a queue of four entries, which takes one request per
+cycle. The parser's skid, input and output registers and the router's
+stage 1 register hold one beat each, and a beat of the small build carries
+one request, so the receive path of the small build holds eight
+configuration requests before ``s_rx_ready`` falls. The controller can then
+spend all 8 of the small build's non-posted data credits on configuration
+writes that arrive faster than the configuration space takes them, one in
+four cycles, or while it waits on its completions. Each credit returns two
+cycles after the configuration space takes its request, and none is
+withheld beyond that.
+
+The queue had two entries at first. The small build's path then held six
+writes and refused the beat after them, which the controller had already
+counted, so it held at most 7 of its 8 non-posted data credits. The first
+credit came back six cycles after the first of a run of writes was taken at
+``s_rx``, just as the eighth was offered. Later, the beat that a taken write
+made room for was accepted in the cycle in which that write's credit
+returned, so the count never reached 8 (test ``top-credit-limits-small``).
+
 13 MSI-X, error reporting and DOE
 =================================
 
