@@ -69,7 +69,13 @@ module spk_rx_router_out #(
   localparam HDR_W = `SPK_HDR_W;
   localparam CPLQ_DEPTH = 8;
   localparam CPLQ_W = FUNC_W + 128;
-  localparam CFGQ_DEPTH = 2;
+  // The parser's three beat registers and stage 1 hold four requests ahead of
+  // this queue in the small build, so four entries let the receive path hold
+  // a configuration write for each of its 8 non-posted data credits when
+  // writes arrive faster than the configuration space takes them
+  // (specification section 12.4). The depth is a power of two, because the
+  // queue's pointers wrap.
+  localparam CFGQ_DEPTH = 4;
 
   integer s;
   genvar  g;
