@@ -734,3 +734,19 @@ found the receive faults below.
        ``make test-top-link-reset-gcm-small`` (``link_reset`` raised while a
        stream TLP is inside the receive GCM at each depth),
        ``make test-top-random-events``.
+   * - 2
+     - In the small build the controller could hold at most 7 of its 8
+       non-posted data credits with configuration writes (test
+       top-credit-limits-small, seed 72). The router's configuration request
+       queue had two entries, so the receive path held six writes and
+       refused the beat after them, which the controller had already
+       counted. A credit was only withheld, never lost: each returned two
+       cycles after the configuration space took its request.
+     - medium
+     - The queue has four entries, so the small build's receive path holds
+       eight configuration requests before ``s_rx_ready`` falls
+       (specification section 12.4).
+     - ``make test-top-credit-limits-small`` (failed before the change, passes
+       after it), ``make test-top-np-drain`` and
+       ``make test-top-np-drain-small`` (every non-posted credit back after
+       20,226 non-posted TLPs against a slow MMIO target).

@@ -2063,14 +2063,6 @@ four cycles, or while it waits on its completions. Each credit returns two
 cycles after the configuration space takes its request, and none is
 withheld beyond that.
 
-The queue had two entries at first. The small build's path then held six
-writes and refused the beat after them, which the controller had already
-counted, so it held at most 7 of its 8 non-posted data credits. The first
-credit came back six cycles after the first of a run of writes was taken at
-``s_rx``, just as the eighth was offered. Later, the beat that a taken write
-made room for was accepted in the cycle in which that write's credit
-returned, so the count never reached 8 (test ``top-credit-limits-small``).
-
 13 MSI-X, error reporting and DOE
 =================================
 
