@@ -62,7 +62,7 @@ the cores that `nproc` reports. `.ci/run` installs the Python packages of
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Lint of both builds with Verilator `-Wall` and slang |
+| `make lint` | Lint of both builds as Verilog-2005 with Verilator `-Wall` and slang |
 | `make elab` | Structural lint of both builds by the synthesis tool (no latch, loop, undriven or multiply driven net) |
 | `make test` | Unit and top-level tests on fixed seeds with assertions on |
 | `make mutants` | Mutants of the units whose tests pass |
@@ -105,7 +105,7 @@ unless the small build is named.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Unit tests, both builds | every unit test passes | all pass | `make test` |
-| Top-level tests | 71 top-level test targets, both builds and both simulators; all pass except test-top-perf-posted, test-top-rx-mixed and test-top-credit-limits-small, listed under known issues | all pass | `make test` |
+| Top-level tests | 74 top-level test targets, both builds and both simulators; all pass except test-top-perf-posted, listed under known issues | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
 | Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
@@ -126,9 +126,9 @@ unless the small build is named.
 | Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 1 cycle | | `make test-dma` |
 | Line and branch coverage, total | 99.2% of lines, 99.4% of branches (failing runs write no coverage) | at least 90% each | `make coverage` |
-| Cover points of the test plan | 144 of 146 hit, 2 waived because only failing tests reach them | every point hit | `make coverage` |
-| `make ci` wall time, clean clone, 8 cores | 64 minutes, with a synthesis of the top beside it at low priority for its first 40 minutes | 30 minutes | `.ci/run` |
-| Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time) | at most 2 waived | `make mutants` |
+| Cover points of the test plan | 144 of 146 hit in the previous release's run, with the 2 points of the two failing tests waived. Both tests pass in this release, and the waiver of c_rx_credit_npd_full is dropped. c_rx_two_starts_cpl_np stays waived until a coverage run of this release shows it hit | every point hit | `make coverage` |
+| `make ci` wall time, clean clone, 8 cores | not measured in this release: the clean-clone run shared the machine with synthesis, layout, simulator builds and random seed runs, and was still in its longest tests after 62 minutes. The previous release took 64 minutes | 30 minutes | `.ci/run` |
+| Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time). In the clean-clone run on the shared machine rows 6 and 36 ran past the former 1,500 s limit. Both were killed when run again with the 2,400 s limit | at most 2 waived | `make mutants` |
 | Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
 
 The synthesis figures below are the worst setup slack of the layout estimate
@@ -215,15 +215,16 @@ streams and a 4-bit counter, and a bounded proof holds to the depth given. The
 MSI-X unit's two transmit sources are held idle in the transmit proofs. The
 proofs of counter-once and tag-retire close by induction with strengthening
 invariants of the counter table and of the tag table asserted in their
-harnesses. Times are from the `make ci` run beside the mutants.
+harnesses. Times are from a `make formal` run of this release beside other
+work.
 
 | Property | Result | Depth |
 |---|---|---|
-| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 8 s | unbounded |
-| No TLP of a bound function leaves unencrypted | pass, 165 s | 18 |
-| No byte of a TLP that failed its tag reaches AXI | pass, 75 s | 12 |
-| No key and counter pair transmits twice | pass, 32 s | unbounded (k-induction) |
-| Every read tag retires exactly once | pass, 10 s | unbounded |
+| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 4 s | unbounded |
+| No TLP of a bound function leaves unencrypted | pass, 102 s | 18 |
+| No byte of a TLP that failed its tag reaches AXI | pass, 43 s | 12 |
+| No key and counter pair transmits twice | pass, 25 s | unbounded (k-induction) |
+| Every read tag retires exactly once | pass, 5 s | unbounded |
 
 ## Known issues
 
@@ -237,10 +238,6 @@ Failing tests:
 - test-top-perf-posted: `s_rx` shows 85.49% idle beats with 256-byte
   posted writes, against 5%, as the missed target below explains. `m_tx`
   shows 0.00%.
-- test-top-credit-limits-small: at most 7 of the 8 non-posted data credits
-  are held in the small build, where the test expects every one. It passed
-  before the receive stream engine's non-posted buffer took two entries a
-  cycle in this release, and its cause has not been found.
 
 Missed targets:
 
@@ -271,12 +268,17 @@ Missed targets:
   store (now 138 RAM macros), both small GCMs and the large key store route
   with no violation, and both gate-level checks pass on this release's
   netlist.
-- `make ci` took 64 minutes on a clean clone on 8 cores, against 30 minutes.
-  The two coverage builds of the top compile the testbench's test coroutine
-  file for most of that time.
-- Cover points `c_rx_two_starts_cpl_np` and `c_rx_credit_npd_full` are
-  waived in `dv/coverage/cover_waivers.txt`: only top-rx-mixed and
-  top-credit-limits-small reach them, and both fail.
+- `make ci` took 64 minutes on a clean clone on 8 cores in the previous
+  release, against 30 minutes. The runner now starts each top-level test as
+  soon as its simulator is built, longest first, and runs the mutants and
+  proofs at a lower priority. The test coroutine of the top testbench is one
+  function of about 60 MB of C++, which takes about 15 minutes of one core
+  and over 6 GB to compile, and test-top-perf-posted then runs for about 25
+  minutes, so the chain alone is over 40 minutes. Splitting the test
+  dispatch of the testbench into several processes is the next step.
+- Cover point `c_rx_two_starts_cpl_np` is waived in
+  `dv/coverage/cover_waivers.txt`. Its only test, top-rx-mixed, now passes,
+  but no coverage run of this release has shown the point hit.
 
 Weaknesses found by tests, probes or reading the design:
 
@@ -316,14 +318,17 @@ Weaknesses found by tests, probes or reading the design:
 - `spk_top.v` is long because it is wiring. `spk_msix_err_table.v` and
   `spk_rx_stream_out.v` hold over 700 lines, and `spk_gcm.v`,
   `spk_rx_stream.v` and `spk_rx_stream_in.v` just over 600.
-- Twenty extra seeds of each top-level random test ran once outside
-  continuous integration, on the RTL before the transmit fence drop and the
-  checker reset fix of this release. Ten runs of top-random, top-random-2 and
-  top-random-small stopped on a checker assertion that took the state change
-  of a short `rst` for an UNLOCK (the checker is fixed). Seventeen runs of
-  top-random-events failed on clear requests of a fenced function offered
-  late at `m_tx` (fixed by the drop at the transmit port). The seeds were not
-  rerun on this release's RTL.
+- Extra seeds of the top-level random tests ran once outside continuous
+  integration on this release's RTL before the configuration queue change,
+  22 runs in all: seeds 5001 to 5006 of top-random and top-random-small,
+  6002 to 6006 of top-random-2 and 5001 to 5005 of top-random-events. Every
+  run passed except seed 5001 of top-random-events, given below. The other
+  fourteen seeds of each test, which the run of twenty asks for, were not
+  run.
+- Seed 5001 of top-random-events: two MWrs of function 11 leave at
+  `m_tx` (cycles 24,941 and 24,947) that the model does not expect. The
+  cause has not been found, and whether the design or the model is at fault
+  is not known.
 - The key bank of the key store is reset only by `rst`. A row write granted
   just before `link_reset` can overlap the row reads of a descriptor that
   the GCM takes right after it. Only TLPs whose keys are already zeroized can
