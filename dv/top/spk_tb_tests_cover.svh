@@ -216,8 +216,8 @@ task automatic test_credit_limits();
     @(posedge clk);
     if (rx_held_npd() > most) most = rx_held_npd();
   end
-  // The large build stops s_rx with about 11 configuration writes in its
-  // pipeline, short of its 16 credits, so only the small build fills them.
+  // The large build stops s_rx with 13 configuration writes in its pipeline,
+  // short of its 16 credits, so only the small build fills them.
   $display("at most %0d of %0d non-posted data credits held", most, NPD_CREDITS);
   if (BUILD == "small")
     check(most == NPD_CREDITS, $sformatf("at most %0d of %0d non-posted data credits held", most,
