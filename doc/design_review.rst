@@ -737,7 +737,7 @@ found the receive faults below.
    * - 2
      - In the small build the controller could hold at most 7 of its 8
        non-posted data credits with configuration writes (test
-       top-credit-limits-small, seed 72). The router's configuration request
+       top-credit-limits-small, seed 79). The router's configuration request
        queue had two entries, so the receive path held six writes and
        refused the beat after them, which the controller had already
        counted. A credit was only withheld, never lost: each returned two
@@ -746,7 +746,8 @@ found the receive faults below.
      - The queue has four entries, so the small build's receive path holds
        eight configuration requests before ``s_rx_ready`` falls
        (specification section 12.4).
-     - ``make test-top-credit-limits-small`` (failed before the change, passes
-       after it), ``make test-top-np-drain`` and
+     - ``make test-top-credit-limits-small`` (failed before the change, also
+       at the commit that added it, and passes after it, 8 of 8 held; the
+       large build holds 13 of its 16), ``make test-top-np-drain`` and
        ``make test-top-np-drain-small`` (every non-posted credit back after
        20,226 non-posted TLPs against a slow MMIO target).
