@@ -60,8 +60,22 @@ def read_lines(path):
     return [line.split()[0] for line in open(path) if line.strip() and not line.startswith("#")]
 
 
+# Each mutant's copy and simulator builds are removed once its verdict is
+# known, and only its log is kept, so that the mutants never hold more disk
+# than the runs in progress need. A copy or build that fails for want of disk
+# or any other error of the machine is reported as such, never as a kill.
 def run_one(row):
     work = os.path.join("build", "mutants", row["id"])
+    try:
+        return run_copy(row, work)
+    except OSError as error:
+        return row, "not run (%s)" % error.strerror
+    finally:
+        shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
+        shutil.rmtree(os.path.join(work, "rtl"), ignore_errors=True)
+
+
+def run_copy(row, work):
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree("rtl", os.path.join(work, "rtl"))
     path = os.path.join(work, row["file"])
