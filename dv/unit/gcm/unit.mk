@@ -33,30 +33,36 @@ GCM_GEN_rx_large   := --decrypt-only
 GCM_GEN_rx_small   := --decrypt-only
 GCM_CUTS           := 40
 
-# The model is large C++, so the slow paths build without optimization.
-GCM_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(SIM_JOBS) --x-initial unique -I$(RTL_DIR) \
-              -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1"
+# The model is large C++, so the slow paths build without optimization. The
+# C++ is compiled by a make of its own under this one, so that every build of
+# the target shares the target's job slots.
+GCM_VFLAGS := --cc --exe --main --timing --assert -Wall -Wno-fatal --x-initial unique -I$(RTL_DIR)
+GCM_OPT    := OPT_SLOW=-O0 OPT_FAST=-O1
+
+# $(1) folder, $(2) top module
+gcm_compile = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(GCM_OPT) >> $(1)/build.log 2>&1 || \
+  (cat $(1)/build.log; exit 1)
 
 .PHONY: test-gcm test-gcm-leaf test-gcm-large test-gcm-small test-gcm-rx_large test-gcm-rx_small
 UNIT_TESTS += test-gcm
 
 # Both builds, and both again with the input hashed as on the receive side,
-# compile two at a time on four cores or more, each model taking about 80 s
-# of CPU. Each run also cuts TLPs inside the datapath with one-cycle resets
-# and sends them again, which the GHASH ring must survive clean.
-test-gcm: test-gcm-leaf
-	$(MAKE) --no-print-directory -j$(SIM_JOBS) test-gcm-large test-gcm-small test-gcm-rx_large \
-	  test-gcm-rx_small
+# each model taking about 80 s of CPU to compile. Each run also cuts TLPs
+# inside the datapath with one-cycle resets and sends them again, which the
+# GHASH ring must survive clean.
+test-gcm:
+	+$(MAKE) --no-print-directory -j$(SIM_JOBS) --output-sync=target test-gcm-leaf test-gcm-large \
+	  test-gcm-small test-gcm-rx_large test-gcm-rx_small
 
 $(GCM_BUILD)/leaf_aes.txt: $(GCM_DIR)/gen_leaf_vectors.py $(GCM_MODEL)
 	@mkdir -p $(GCM_BUILD)
 	$(PYTHON) $< --out $(GCM_BUILD) --seed 20
 
 $(GCM_BUILD)/leaf/Vtb_gcm_leaf: $(GCM_LEAF_RTL) $(GCM_DIR)/tb_gcm_leaf.sv
-	@mkdir -p $(GCM_BUILD)/leaf
-	$(VERILATOR) $(GCM_VFLAGS) --top-module tb_gcm_leaf -Mdir $(GCM_BUILD)/leaf \
-	  $(GCM_LEAF_RTL) $(GCM_DIR)/tb_gcm_leaf.sv > $(GCM_BUILD)/leaf/build.log 2>&1 \
-	  || (cat $(GCM_BUILD)/leaf/build.log; exit 1)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(GCM_VFLAGS) --top-module tb_gcm_leaf -Mdir $(@D) \
+	  $(GCM_LEAF_RTL) $(GCM_DIR)/tb_gcm_leaf.sv > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	+$(call gcm_compile,$(@D),tb_gcm_leaf)
 
 test-gcm-leaf: $(GCM_BUILD)/leaf/Vtb_gcm_leaf $(GCM_BUILD)/leaf_aes.txt
 	$(GCM_BUILD)/leaf/Vtb_gcm_leaf +verilator+rand+reset+2 +verilator+seed+20 +vectors=$(GCM_BUILD)
@@ -66,10 +72,11 @@ $(GCM_BUILD)/vectors_%.txt: $(GCM_DIR)/gen_gcm_vectors.py $(GCM_MODEL)
 	$(PYTHON) $< --out $@ --bytes $(GCM_BYTES_$*) --key-width $(GCM_KEYW_$*) --seed $(GCM_SEED_$*) \
 	  $(GCM_GEN_$*)
 
-$(GCM_BUILD)/%/Vtb_gcm: $(GCM_SRC) $(RTL_DIR)/spk_defs.vh
-	@mkdir -p $(GCM_BUILD)/$*
-	$(VERILATOR) $(GCM_VFLAGS) $(GCM_DEF_$*) --top-module tb_gcm -Mdir $(GCM_BUILD)/$* \
-	  $(GCM_SRC) > $(GCM_BUILD)/$*/build.log 2>&1 || (cat $(GCM_BUILD)/$*/build.log; exit 1)
+$(GCM_BUILD)/%/Vtb_gcm: $(GCM_SRC) $(GCM_DIR)/gcm_coverage.vlt $(RTL_DIR)/spk_defs.vh
+	@mkdir -p $(@D)
+	$(VERILATOR) $(GCM_VFLAGS) $(GCM_DEF_$*) --top-module tb_gcm -Mdir $(@D) \
+	  $(GCM_DIR)/gcm_coverage.vlt $(GCM_SRC) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	+$(call gcm_compile,$(@D),tb_gcm)
 
 test-gcm-large test-gcm-small test-gcm-rx_large test-gcm-rx_small: test-gcm-%: $(GCM_BUILD)/%/Vtb_gcm $(GCM_BUILD)/vectors_%.txt
 	$(GCM_BUILD)/$*/Vtb_gcm +verilator+rand+reset+2 +verilator+seed+$(GCM_SEED_$*) \
