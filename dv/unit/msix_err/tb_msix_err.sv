@@ -1428,6 +1428,63 @@ module tb_msix_err;
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
+  // Every mode runs in a process of its own. The simulator's compiler builds
+  // each process as one function with every task inlined, and one function
+  // holding all modes took several minutes to compile.
+  localparam string MODES[7] = '{"table", "mask", "burst", "fair", "random", "reset", "aer"};
+  localparam MODE_TABLE  = 0;
+  localparam MODE_MASK   = 1;
+  localparam MODE_BURST  = 2;
+  localparam MODE_FAIR   = 3;
+  localparam MODE_RANDOM = 4;
+  localparam MODE_RESET  = 5;
+  localparam MODE_AER    = 6;
+  int mode_index = -1;
+  bit mode_done = 0;
+
+  initial begin
+    wait (mode_index == MODE_TABLE);
+    test_table();
+    test_abort();
+    mode_done = 1;
+  end
+
+  initial begin
+    wait (mode_index == MODE_MASK);
+    test_mask();
+    mode_done = 1;
+  end
+
+  initial begin
+    wait (mode_index == MODE_BURST);
+    test_burst();
+    mode_done = 1;
+  end
+
+  initial begin
+    wait (mode_index == MODE_FAIR);
+    test_fair();
+    mode_done = 1;
+  end
+
+  initial begin
+    wait (mode_index == MODE_RANDOM);
+    test_random();
+    mode_done = 1;
+  end
+
+  initial begin
+    wait (mode_index == MODE_RESET);
+    test_reset();
+    mode_done = 1;
+  end
+
+  initial begin
+    wait (mode_index == MODE_AER);
+    test_aer();
+    mode_done = 1;
+  end
+
   initial begin
     if (!$value$plusargs("mode=%s", mode)) mode = "table";
     if (!$value$plusargs("name=%s", test_name)) test_name = mode;
@@ -1436,19 +1493,9 @@ module tb_msix_err;
     @(negedge clk);
     reset_all();
     aer_model_reset();
-    case (mode)
-      "table": begin
-        test_table();
-        test_abort();
-      end
-      "mask": test_mask();
-      "burst": test_burst();
-      "fair": test_fair();
-      "random": test_random();
-      "reset": test_reset();
-      "aer": test_aer();
-      default: check(0, {"unknown mode ", mode});
-    endcase
+    foreach (MODES[i]) if (mode == MODES[i]) mode_index = i;
+    if (mode_index < 0) check(0, {"unknown mode ", mode});
+    else wait (mode_done);
     wait_idle();
     drain_post();
     check(post_hdr_q.size() == 0 && post_data_q.size() == 0, "no posted TLP left over");

@@ -13,17 +13,21 @@ MSIX_SRC   := $(MSIX_DIR)/tb_msix_err.sv \
               dv/checkers/spk_msix_err_chk.sv \
               $(MSIX_RTL)
 MSIX_MODES := table mask burst aer random reset fair
+MSIX_DEF_large :=
+MSIX_DEF_small := +define+SPK_SMALL
+
+# Every mode runs in about a second, so the time is all in the C++ compile,
+# which is left unoptimized. The two builds compile side by side in the
+# target's job slots.
+MSIX_VFLAGS := --cc --exe --main --timing --assert -Wall -Wno-fatal --x-initial unique \
+               --output-split 20000 -I$(RTL_DIR) --top-module tb_msix_err -o sim
+MSIX_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: test-msix-err lint-msix-err
 test-msix-err:
+	+@$(MAKE) --no-print-directory -j$(SIM_JOBS) $(MSIX_BUILD)/obj_large/sim $(MSIX_BUILD)/obj_small/sim
 	@set -e; for b in large small; do \
-	  def=""; [ $$b = small ] && def="+define+SPK_SMALL"; \
 	  mkdir -p $(MSIX_BUILD)/$$b; \
-	  $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(SIM_JOBS) --x-initial unique \
-	    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --output-split 20000 \
-	    -I$(RTL_DIR) $$def --top-module tb_msix_err -Mdir $(MSIX_BUILD)/obj_$$b -o sim \
-	    $(MSIX_SRC) > $(MSIX_BUILD)/build_$$b.log 2>&1 || \
-	    { grep -E '%Error' $(MSIX_BUILD)/build_$$b.log; exit 1; }; \
 	  seed=1; for m in $(MSIX_MODES); do \
 	    $(MSIX_BUILD)/obj_$$b/sim +mode=$$m +name=msix_err_$${b}_$$m +count=600 \
 	      +verilator+rand+reset+2 +verilator+seed+$$seed > $(MSIX_BUILD)/$$b/$$m.log 2>&1 || \
@@ -32,6 +36,13 @@ test-msix-err:
 	    seed=$$((seed + 1)); \
 	  done; \
 	done
+
+$(MSIX_BUILD)/obj_%/sim: $(MSIX_SRC) $(RTL_DIR)/spk_defs.vh
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(MSIX_VFLAGS) $(MSIX_DEF_$*) -Mdir $(@D) $(MSIX_SRC) > $(MSIX_BUILD)/build_$*.log 2>&1 || \
+	  { grep -E '%Error' $(MSIX_BUILD)/build_$*.log; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(@D) -f Vtb_msix_err.mk $(MSIX_OPT) >> $(MSIX_BUILD)/build_$*.log 2>&1 || \
+	  { grep -E '%Error|error:' $(MSIX_BUILD)/build_$*.log; exit 1; }
 
 # The unit alone, both builds
 lint-msix-err:
