@@ -537,6 +537,34 @@ module tb_doe;
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
+  // Every mode runs in a process of its own. The simulator's compiler builds
+  // each process as one function with every task inlined, and one function
+  // holding all modes is slow to compile.
+  localparam string MODES[3] = '{"basic", "errors", "abort"};
+  localparam MODE_BASIC  = 0;
+  localparam MODE_ERRORS = 1;
+  localparam MODE_ABORT  = 2;
+  int mode_index = -1;
+  bit mode_done = 0;
+
+  initial begin
+    wait (mode_index == MODE_BASIC);
+    test_basic();
+    mode_done = 1;
+  end
+
+  initial begin
+    wait (mode_index == MODE_ERRORS);
+    test_errors();
+    mode_done = 1;
+  end
+
+  initial begin
+    wait (mode_index == MODE_ABORT);
+    test_abort();
+    mode_done = 1;
+  end
+
   initial begin
     if (!$value$plusargs("mode=%s", mode)) mode = "basic";
     if (!$value$plusargs("name=%s", test_name)) test_name = mode;
@@ -546,12 +574,9 @@ module tb_doe;
     rst = 0;
     tick(2);
     model_clear();
-    case (mode)
-      "basic":  test_basic();
-      "errors": test_errors();
-      "abort":  test_abort();
-      default:  check(0, {"unknown mode ", mode});
-    endcase
+    foreach (MODES[i]) if (mode == MODES[i]) mode_index = i;
+    if (mode_index < 0) check(0, {"unknown mode ", mode});
+    else wait (mode_done);
     $display("%s: %0d MSI-X requests, %0d firmware events", mode, n_irq, n_fw_evt);
     $display("RESULT: %s %0d passed, %0d failed", test_name, passed, failed);
     if (failed != 0) $fatal(1, "doe failed");

@@ -10,13 +10,22 @@ DOE_SRC   := $(DOE_DIR)/tb_doe.sv \
              $(DOE_RTL)
 DOE_MODES := basic errors abort
 
+DOE_VFLAGS := --cc --exe --main --timing --assert -Wall -Wno-fatal --x-initial unique \
+              -I$(RTL_DIR) --top-module tb_doe -o sim
+DOE_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# The three modes run in seconds, so the time is all in the C++ compile,
+# which is left unoptimized
+$(DOE_BUILD)/obj/sim: $(DOE_SRC) $(RTL_DIR)/spk_defs.vh
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(DOE_VFLAGS) -Mdir $(@D) $(DOE_SRC) > $(DOE_BUILD)/build.log 2>&1 || \
+	  { grep -E '%Error' $(DOE_BUILD)/build.log; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(@D) -f Vtb_doe.mk $(DOE_OPT) >> $(DOE_BUILD)/build.log 2>&1 || \
+	  { grep -E '%Error|error:' $(DOE_BUILD)/build.log; exit 1; }
+
 .PHONY: test-doe lint-doe
-test-doe:
+test-doe: $(DOE_BUILD)/obj/sim
 	@set -e; mkdir -p $(DOE_BUILD)/run; \
-	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(SIM_JOBS) --x-initial unique \
-	  -I$(RTL_DIR) --top-module tb_doe -Mdir $(DOE_BUILD)/obj -o sim \
-	  $(DOE_SRC) > $(DOE_BUILD)/build.log 2>&1 || \
-	  { grep -E '%Error' $(DOE_BUILD)/build.log; exit 1; }; \
 	seed=1; for m in $(DOE_MODES); do \
 	  $(DOE_BUILD)/obj/sim +mode=$$m +name=doe_$$m \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $(DOE_BUILD)/run/$$m.log 2>&1 || \
