@@ -33,19 +33,39 @@ RX_STREAM_OPT_slow       := +np_block=1 +verilator+seed+5
 RX_STREAM_OPT_malformed  := +ready=80 +cover=2 +verilator+seed+6
 RX_STREAM_OPT_link_reset := +link_reset_at=800 +verilator+seed+7
 
+RX_STREAM_DEF_large :=
+RX_STREAM_DEF_small := +define+SPK_SMALL
+RX_STREAM_VFLAGS    := --cc --exe --main --timing --assert -Wall -Wno-fatal --x-initial unique \
+                       -I$(RTL_DIR) --top-module tb_rx_stream -o sim
+
+# One simulator per build serves both test-rx_stream and test-rx_stream-rate.
+# The test runner may start the two at once, so the builds are made under a
+# lock and the later target finds them done. The C++ compile runs in a make
+# of its own under the one that holds the lock, and both builds share its
+# job slots.
+ifeq ($(RX_STREAM_LOCKED),1)
+$(RX_STREAM_BUILD)/obj_%/sim: $(RX_STREAM_SRC) $(RTL_DIR)/spk_defs.vh
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(RX_STREAM_VFLAGS) $(RX_STREAM_DEF_$*) -Mdir $(@D) $(RX_STREAM_SRC) \
+	  > $(RX_STREAM_BUILD)/build_$*.log 2>&1 || { grep -E '%Error' $(RX_STREAM_BUILD)/build_$*.log; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(@D) -f Vtb_rx_stream.mk >> $(RX_STREAM_BUILD)/build_$*.log 2>&1 || \
+	  { grep -E '%Error|error:' $(RX_STREAM_BUILD)/build_$*.log; exit 1; }
+endif
+
+.PHONY: rx-stream-sims
+rx-stream-sims:
+	@mkdir -p $(RX_STREAM_BUILD)
+	+@flock $(RX_STREAM_BUILD)/build.lock $(MAKE) --no-print-directory -j$(SIM_JOBS) RX_STREAM_LOCKED=1 \
+	  $(RX_STREAM_BUILD)/obj_large/sim $(RX_STREAM_BUILD)/obj_small/sim
+
 .PHONY: test-rx_stream
-test-rx_stream:
+test-rx_stream: rx-stream-sims
 	@set -e; for b in large small; do \
-	  def=""; [ $$b = small ] && def="+define+SPK_SMALL"; \
 	  mkdir -p $(RX_STREAM_BUILD)/$$b; \
 	  for c in $(RX_STREAM_CASES); do \
 	    $(PYTHON) $(RX_STREAM_DIR)/gen_rx_stream.py --build $$b --scenario $$c \
 	      --seed 1 --out $(RX_STREAM_BUILD)/$$b/$$c > /dev/null; \
 	  done; \
-	  $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(SIM_JOBS) --x-initial unique \
-	    -I$(RTL_DIR) $$def --top-module tb_rx_stream -Mdir $(RX_STREAM_BUILD)/obj_$$b -o sim \
-	    $(RX_STREAM_SRC) > $(RX_STREAM_BUILD)/build_$$b.log 2>&1 || \
-	    { grep -E '%Error' $(RX_STREAM_BUILD)/build_$$b.log; exit 1; }; \
 	  for c in $(RX_STREAM_CASES) link_reset; do \
 	    dir=$$c; \
 	    case $$c in \
@@ -97,25 +117,19 @@ test-rx_stream-gcm:
 
 # Throughput at full rate: posted writes and completions of every size on
 # every stream, and 256-byte completions alone, back to back, with every
-# ready high. No beat may be refused. The simulator has its own folder, because
-# the test runner may build it while test-rx_stream builds its own.
+# ready high. No beat may be refused.
 RX_STREAM_OPT_rate := +ready=100 +gcm_ready=100 +rate_check=1 +verilator+seed+9
 
 .PHONY: test-rx_stream-rate
-test-rx_stream-rate:
+test-rx_stream-rate: rx-stream-sims
 	@set -e; status=0; for b in large small; do \
-	  def=""; [ $$b = small ] && def="+define+SPK_SMALL"; \
 	  mkdir -p $(RX_STREAM_BUILD)/$$b; \
 	  for c in rate cpl_rate; do \
 	    $(PYTHON) $(RX_STREAM_DIR)/gen_rx_stream.py --build $$b --scenario $$c \
 	      --seed 1 --out $(RX_STREAM_BUILD)/$$b/$$c > /dev/null; \
 	  done; \
-	  $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(SIM_JOBS) --x-initial unique \
-	    -I$(RTL_DIR) $$def --top-module tb_rx_stream -Mdir $(RX_STREAM_BUILD)/obj_rate_$$b -o sim \
-	    $(RX_STREAM_SRC) > $(RX_STREAM_BUILD)/build_rate_$$b.log 2>&1 || \
-	    { grep -E '%Error' $(RX_STREAM_BUILD)/build_rate_$$b.log; exit 1; }; \
 	  for c in rate cpl_rate; do \
-	    $(RX_STREAM_BUILD)/obj_rate_$$b/sim +case=$(RX_STREAM_BUILD)/$$b/$$c \
+	    $(RX_STREAM_BUILD)/obj_$$b/sim +case=$(RX_STREAM_BUILD)/$$b/$$c \
 	      +name=rx_stream_$${b}_$$c +verilator+rand+reset+2 $(RX_STREAM_OPT_rate) \
 	      > $(RX_STREAM_BUILD)/$$b/$$c.log 2>&1 || status=1; \
 	    grep -E '^(latency|rate|FAIL|RESULT)' $(RX_STREAM_BUILD)/$$b/$$c.log || \
