@@ -37,18 +37,19 @@ RX_STREAM_DEF_large :=
 RX_STREAM_DEF_small := +define+SPK_SMALL
 RX_STREAM_VFLAGS    := --cc --exe --main --timing --assert -Wall -Wno-fatal --x-initial unique \
                        -I$(RTL_DIR) --top-module tb_rx_stream -o sim
+RX_STREAM_OPT       := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # One simulator per build serves both test-rx_stream and test-rx_stream-rate.
 # The test runner may start the two at once, so the builds are made under a
-# lock and the later target finds them done. The C++ compile runs in a make
-# of its own under the one that holds the lock, and both builds share its
-# job slots.
+# lock and the later target finds them done. Every run takes well under a
+# second, so the C++ is compiled without optimization, by a make of its own
+# under the one that holds the lock, and both builds share its job slots.
 ifeq ($(RX_STREAM_LOCKED),1)
-$(RX_STREAM_BUILD)/obj_%/sim: $(RX_STREAM_SRC) $(RTL_DIR)/spk_defs.vh
+$(RX_STREAM_BUILD)/obj_%/sim: $(RX_STREAM_SRC) $(RTL_DIR)/spk_defs.vh $(RX_STREAM_DIR)/unit.mk
 	@mkdir -p $(@D)
 	@$(VERILATOR) $(RX_STREAM_VFLAGS) $(RX_STREAM_DEF_$*) -Mdir $(@D) $(RX_STREAM_SRC) \
 	  > $(RX_STREAM_BUILD)/build_$*.log 2>&1 || { grep -E '%Error' $(RX_STREAM_BUILD)/build_$*.log; exit 1; }
-	+@$(MAKE) --no-print-directory -C $(@D) -f Vtb_rx_stream.mk >> $(RX_STREAM_BUILD)/build_$*.log 2>&1 || \
+	+@$(MAKE) --no-print-directory -C $(@D) -f Vtb_rx_stream.mk $(RX_STREAM_OPT) >> $(RX_STREAM_BUILD)/build_$*.log 2>&1 || \
 	  { grep -E '%Error|error:' $(RX_STREAM_BUILD)/build_$*.log; exit 1; }
 endif
 
