@@ -18,17 +18,25 @@ CFG_TDI_DEFINE_small := +define+SPK_SMALL
 CFG_TDI_SEED_large   := 11
 CFG_TDI_SEED_small   := 23
 
-.PHONY: test-cfg_tdi
+CFG_TDI_VFLAGS := --cc --exe --main --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
+                  --timescale 1ns/1ps -I$(RTL_DIR) -I$(CFG_TDI_DIR) --top-module tb_cfg_tdi -o Vtb_cfg_tdi
+CFG_TDI_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+.PHONY: test-cfg_tdi test-cfg_tdi-large test-cfg_tdi-small
 UNIT_TESTS += test-cfg_tdi
 
-# The C++ is compiled without optimization because the build dominates the run
+# The C++ is compiled without optimization because the build dominates the
+# run. It is compiled by a make of its own, so that both builds and both runs
+# share the target's job slots.
 $(CFG_TDI_BUILD)/%/Vtb_cfg_tdi: $(CFG_TDI_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(SIM_JOBS) --x-initial unique --x-assign unique --timescale 1ns/1ps \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	  -I$(RTL_DIR) -I$(CFG_TDI_DIR) $(CFG_TDI_DEFINE_$*) --top-module tb_cfg_tdi \
-	  -Mdir $(@D) -o Vtb_cfg_tdi $(CFG_TDI_SRC) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	$(VERILATOR) $(CFG_TDI_VFLAGS) $(CFG_TDI_DEFINE_$*) -Mdir $(@D) $(CFG_TDI_SRC) > $(@D)/build.log 2>&1 || \
+	  (cat $(@D)/build.log; exit 1)
+	+$(MAKE) --no-print-directory -C $(@D) -f Vtb_cfg_tdi.mk $(CFG_TDI_OPT) >> $(@D)/build.log 2>&1 || \
+	  (cat $(@D)/build.log; exit 1)
 
-test-cfg_tdi: $(CFG_TDI_BUILD)/large/Vtb_cfg_tdi $(CFG_TDI_BUILD)/small/Vtb_cfg_tdi
-	$(CFG_TDI_BUILD)/large/Vtb_cfg_tdi +verilator+rand+reset+2 +verilator+seed+$(CFG_TDI_SEED_large)
-	$(CFG_TDI_BUILD)/small/Vtb_cfg_tdi +verilator+rand+reset+2 +verilator+seed+$(CFG_TDI_SEED_small)
+test-cfg_tdi:
+	+$(MAKE) --no-print-directory -j$(SIM_JOBS) --output-sync=target test-cfg_tdi-large test-cfg_tdi-small
+
+test-cfg_tdi-large test-cfg_tdi-small: test-cfg_tdi-%: $(CFG_TDI_BUILD)/%/Vtb_cfg_tdi
+	$(CFG_TDI_BUILD)/$*/Vtb_cfg_tdi +verilator+rand+reset+2 +verilator+seed+$(CFG_TDI_SEED_$*)

@@ -20,18 +20,22 @@ key_store_run = $(KEY_STORE_BUILD)/$(1)/Vtb_key_store +verilator+rand+reset+2 \
 .PHONY: test-key_store test-key_store-large test-key_store-small
 UNIT_TESTS += test-key_store
 
-test-key_store: test-key_store-large test-key_store-small
+test-key_store:
+	+$(MAKE) --no-print-directory -j$(SIM_JOBS) --output-sync=target test-key_store-large test-key_store-small
 
 $(KEY_STORE_BUILD)/vectors.hex: $(KEY_STORE_DIR)/key_ref.py
 	@mkdir -p $(KEY_STORE_BUILD)
 	$(PYTHON) $< --count 64 --seed 7 --out $@
 
-# Submodules are found by file name in the RTL folder
+# Submodules are found by file name in the RTL folder. The C++ is compiled by
+# a make of its own, so that both builds share the target's job slots.
 $(KEY_STORE_BUILD)/%/Vtb_key_store: $(KEY_STORE_DEPS)
 	@mkdir -p $(KEY_STORE_BUILD)/$*
-	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(SIM_JOBS) --x-initial unique --timescale 1ns/1ps \
+	$(VERILATOR) --cc --exe --main --timing --assert -Wall -Wno-fatal --x-initial unique --timescale 1ns/1ps \
 	  -I$(RTL_DIR) -y $(RTL_DIR) $(KEY_STORE_DEF_$*) --top-module tb_key_store \
 	  -Mdir $(KEY_STORE_BUILD)/$* $(KEY_STORE_SRC) > $(KEY_STORE_BUILD)/$*/build.log 2>&1 \
+	  || (cat $(KEY_STORE_BUILD)/$*/build.log; exit 1)
+	+$(MAKE) --no-print-directory -C $(KEY_STORE_BUILD)/$* -f Vtb_key_store.mk >> $(KEY_STORE_BUILD)/$*/build.log 2>&1 \
 	  || (cat $(KEY_STORE_BUILD)/$*/build.log; exit 1)
 
 test-key_store-large: $(KEY_STORE_BUILD)/large/Vtb_key_store $(KEY_STORE_BUILD)/vectors.hex
