@@ -5,6 +5,7 @@
 """Run every transmit stream scenario, check its log and print one result."""
 
 import argparse
+import concurrent.futures
 import os
 import subprocess
 import sys
@@ -51,36 +52,44 @@ TESTS = [
 ]
 
 
+def run_case(case, build_dir, env):
+    build, test, seed, count, cycles, sim_options, check_options = case
+    name = f"{build}_{test}_{seed}"
+    log = os.path.join(build_dir, f"{name}.log")
+    command = [os.path.join(build_dir, build, "Vtb_tx_stream"), f"+test={test}",
+               f"+seed={seed}", f"+ntlp={count}", f"+max_cycles={cycles}", f"+log={log}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + sim_options
+    try:
+        sim = subprocess.run(command, env=env, capture_output=True, text=True,
+                             timeout=CASE_SECONDS)
+        sim_code, sim_out = sim.returncode, sim.stdout
+    except subprocess.TimeoutExpired:
+        sim_code, sim_out = 1, f"timeout: no end after {CASE_SECONDS} s"
+    check = subprocess.run([sys.executable, os.path.join(HERE, "check_tx.py"), log] +
+                           check_options, env=env, capture_output=True, text=True)
+    ok = sim_code == 0 and check.returncode == 0
+    lines = [f"{'pass' if ok else 'FAIL'} {name}", check.stdout.rstrip()]
+    if sim_code != 0:
+        lines += sim_out.splitlines()[-8:]
+    return ok, "\n".join(lines)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
     parser.add_argument("--only", default=None)
+    parser.add_argument("--jobs", type=int, default=1, help="cases run at a time")
     args = parser.parse_args()
     env = dict(os.environ, TX_STREAM_DV_DIR=HERE)
+    cases = [case for case in TESTS if not args.only or args.only in f"{case[0]}_{case[1]}_{case[2]}"]
+
+    # Each case prints in table order, whatever order they finish in
     passed = failed = 0
-    for build, test, seed, count, cycles, sim_options, check_options in TESTS:
-        name = f"{build}_{test}_{seed}"
-        if args.only and args.only not in name:
-            continue
-        log = os.path.join(args.build, f"{name}.log")
-        command = [os.path.join(args.build, build, "Vtb_tx_stream"), f"+test={test}",
-                   f"+seed={seed}", f"+ntlp={count}", f"+max_cycles={cycles}", f"+log={log}",
-                   "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + sim_options
-        try:
-            sim = subprocess.run(command, env=env, capture_output=True, text=True,
-                                 timeout=CASE_SECONDS)
-            sim_code, sim_out = sim.returncode, sim.stdout
-        except subprocess.TimeoutExpired:
-            sim_code, sim_out = 1, f"timeout: no end after {CASE_SECONDS} s"
-        check = subprocess.run([sys.executable, os.path.join(HERE, "check_tx.py"), log] +
-                               check_options, env=env, capture_output=True, text=True)
-        ok = sim_code == 0 and check.returncode == 0
-        print(f"{'pass' if ok else 'FAIL'} {name}")
-        print(check.stdout.rstrip())
-        if sim_code != 0:
-            print("\n".join(line for line in sim_out.splitlines()[-8:]))
-        passed += ok
-        failed += not ok
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for ok, text in pool.map(lambda case: run_case(case, args.build, env), cases):
+            print(text, flush=True)
+            passed += ok
+            failed += not ok
     print(f"RESULT: tx_stream {passed} passed, {failed} failed")
     return 1 if failed else 0
 
