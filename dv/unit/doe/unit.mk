@@ -16,7 +16,7 @@ DOE_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # The three modes run in seconds, so the time is all in the C++ compile,
 # which is left unoptimized
-$(DOE_BUILD)/obj/sim: $(DOE_SRC) $(RTL_DIR)/spk_defs.vh
+$(DOE_BUILD)/obj/sim: $(DOE_SRC) $(RTL_DIR)/spk_defs.vh $(DOE_DIR)/unit.mk
 	@mkdir -p $(@D)
 	@$(VERILATOR) $(DOE_VFLAGS) -Mdir $(@D) $(DOE_SRC) > $(DOE_BUILD)/build.log 2>&1 || \
 	  { grep -E '%Error' $(DOE_BUILD)/build.log; exit 1; }

@@ -37,7 +37,7 @@ test-msix-err:
 	  done; \
 	done
 
-$(MSIX_BUILD)/obj_%/sim: $(MSIX_SRC) $(RTL_DIR)/spk_defs.vh
+$(MSIX_BUILD)/obj_%/sim: $(MSIX_SRC) $(RTL_DIR)/spk_defs.vh $(MSIX_DIR)/unit.mk
 	@mkdir -p $(@D)
 	@$(VERILATOR) $(MSIX_VFLAGS) $(MSIX_DEF_$*) -Mdir $(@D) $(MSIX_SRC) > $(MSIX_BUILD)/build_$*.log 2>&1 || \
 	  { grep -E '%Error' $(MSIX_BUILD)/build_$*.log; exit 1; }
