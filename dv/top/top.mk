@@ -21,7 +21,7 @@ TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh 
                 $(TOP_DIR)/spk_tb_tests_keys.svh $(TOP_DIR)/spk_tb_tests_random.svh \
                 $(TOP_DIR)/spk_tb_tests_cover.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
-TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv
+TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
 PY_CFLAGS  := $(shell python3-config --includes)
 PY_LDFLAGS := $(shell python3-config --embed --ldflags)
@@ -37,6 +37,9 @@ TOP_VFLAGS := --binary --timing --assert -j $(SIM_JOBS) --output-groups 0 \
 
 TOP_RTL := $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh)
 
+# Coverage builds leave the S-box to the GCM leaf test
+TOP_COVERAGE_VLT := $(if $(filter 1,$(COVERAGE)),$(abspath $(TOP_DIR)/top_coverage.vlt))
+
 # ----------------------------------------------------------------------------
 # Builds, one per shipped build
 # ----------------------------------------------------------------------------
@@ -46,7 +49,7 @@ ifeq ($(TOP_LOCKED),1)
 $(TOP_BUILD)/%/Vtb: $(TOP_TB_DEPS) $(RTL_DIR)/spk_top_%.f $(TOP_RTL)
 	@mkdir -p $(TOP_BUILD)/$*
 	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/$* -o Vtb \
-	    -f $(RTL_DIR)/spk_top_$*.f $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_bridge.c \
+	    $(TOP_COVERAGE_VLT) -f $(RTL_DIR)/spk_top_$*.f $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_bridge.c \
 	    > $(TOP_BUILD)/$*/build.log 2>&1 || (tail -40 $(TOP_BUILD)/$*/build.log; exit 1)
 else
 $(TOP_BUILD)/%/Vtb: $(TOP_TB_DEPS) $(RTL_DIR)/spk_top_%.f $(TOP_RTL)
