@@ -46,14 +46,16 @@ module spk_cfg_chk #(
   // Completion handshake
   // --------------------------------------------------------------------------
   // Previous-cycle copies stand in for $past and $stable, which read one
-  // cycle early inside a |=> consequent in this simulator.
+  // cycle early inside a |=> consequent in this simulator. A reset drops the
+  // waiting completion, so the copies clear with it, or a one-cycle
+  // link_reset would leave a wait that the next cycle no longer holds.
   logic         cpl_wait_q;
   logic         data_wait_q;
   logic [127:0] cpl_hdr_q;
   logic [ 31:0] cpl_data_q;
   always @(posedge clk) begin
-    cpl_wait_q  <= cfg_cpl_tx_valid && !cfg_cpl_tx_ready;
-    data_wait_q <= cfg_cpl_tx_data_valid && !cfg_cpl_tx_data_ready;
+    cpl_wait_q  <= cfg_cpl_tx_valid && !cfg_cpl_tx_ready && !rst && !link_reset;
+    data_wait_q <= cfg_cpl_tx_data_valid && !cfg_cpl_tx_data_ready && !rst && !link_reset;
     cpl_hdr_q   <= cfg_cpl_tx_hdr;
     cpl_data_q  <= cpl_data_reg;
   end
@@ -86,7 +88,7 @@ module spk_cfg_chk #(
     end else if (aer_cfg_done || doe_cfg_done) begin
       ext_open_q <= 1'b0;
     end
-    ext_valid_q  <= aer_cfg_valid || doe_cfg_valid;
+    ext_valid_q  <= (aer_cfg_valid || doe_cfg_valid) && !rst && !link_reset;
     func_reset_q <= func_reset_valid;
   end
 
