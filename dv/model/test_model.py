@@ -682,6 +682,238 @@ def completion_after_fencing_write():
     assert not load.cfg.aer[0].status
 
 
+def bound_read(build="large"):
+    """The PF in RUN on stream 1, with stream 2 active and a 256-byte DMA read
+    outstanding as tag 5 on stream 1."""
+    env = Environment(Params(build), 11)
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    for s in (1, 2):
+        for direction in (RX, TX):
+            for sub in range(3):
+                env.make_key(direction, s, sub, 0, 0x40)
+                env.key_loaded(direction, s, sub, 0)
+        assert env.ep.command(8, 0, s, 0) == 0
+    for op in (1, 2, 3):
+        assert env.ep.command(op, 0, 1, 0) == 0
+    env.force_rcb = 64
+    env.dma_read(3, 0, 0x4000, 256 // env.p.bus_bytes)
+    env.tx_mrd(tlps.mem_read(0, 0x4000, 256, 5), 0, 1, 10)
+    return env, env.dma_mrd_by_tag[5][1]
+
+
+def last_disp(env):
+    return env.sent[env.next_id - 1]["disp"]
+
+
+@case
+def crs_on_a_stream():
+    # CRS on the read's stream: unexpected once its tag verifies, read ended
+    env, mrd = bound_read()
+    env.submit(env.host_cpl_take(5, status=tlps.CPL_CRS))
+    assert not last_disp(env).accepted and mrd["failed"] and mrd["ended"]
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+    assert env.ep.state[0] == 2
+
+    # CRS whose tag fails: only the stream failure is logged
+    env, mrd = bound_read()
+    data = env.host_cpl_take(5, status=tlps.CPL_CRS)
+    env.submit(data[:-1] + bytes([data[-1] ^ 1]))
+    assert env.ep.cfg.aer[0].status == 1 << aer.IDE
+    assert env.ep.failed[1] and env.ep.state[0] == 3 and mrd["failed"]
+
+    # clear CRS aimed at the stream read: unexpected, and the read goes on
+    env, mrd = bound_read()
+    tlp = env.host_cpl[5][0]["tlp"]
+    crs = tlps.completion(tlp.completer_id, tlp.requester_id, 5, tlps.CPL_CRS,
+                          tlp.byte_count, tlp.lower_address)
+    env.submit(tlps.pack(crs))
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+    assert not mrd.get("failed") and not mrd.get("ended")
+    while env.host_cpl:
+        env.submit(env.host_cpl_pop())
+    assert mrd["got"] == 256 and env.failed == 0
+
+
+@case
+def reserved_status_and_poisoned_status():
+    # a reserved status on the stream is a UR: no AER error, read ended
+    env, mrd = bound_read()
+    env.submit(env.host_cpl_take(5, status=6))
+    assert last_disp(env).accepted and mrd["failed"] and mrd["ended"]
+    assert env.ep.cfg.aer[0].status == 0
+    assert env.ep.cfg.funcs[0].status_err & aer.REC_MASTER_ABORT
+    assert not env.ep.cfg.funcs[0].status_err & aer.REC_TARGET_ABORT
+
+    # a poisoned UR logs as poisoned only, and its status still ends the read
+    env, mrd = one_read()
+    tlp = env.host_cpl[5][0]["tlp"]
+    ended = tlps.completion(tlp.completer_id, tlp.requester_id, 5, tlps.CPL_UR,
+                            tlp.byte_count, tlp.lower_address)
+    ended.ep = 1
+    del env.host_cpl[5]
+    env.submit(tlps.pack(ended))
+    assert mrd["failed"] and mrd["ended"]
+    assert env.ep.cfg.aer[0].status == 1 << aer.POISON
+    assert not env.ep.cfg.funcs[0].status_err & aer.REC_MASTER_ABORT
+    env.r_done(mrd)
+    assert 5 not in env.dma_mrd_by_tag and not env.failed_retired
+
+
+@case
+def poisoned_off_the_completion_boundary():
+    # a poisoned Successful Completion is still held to the 64-byte boundary
+    env = Environment(Params("large"), 7)
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    env.cpl_cuts = [100]
+    env.dma_read(3, 0, 0x4000, 4)
+    env.tx_mrd(tlps.mem_read(0, 0x4000, 256, 5), 0, None, 10)
+    mrd = env.dma_mrd_by_tag[5][1]
+    env.submit(env.host_cpl_take(5, poison=True))
+    assert not last_disp(env).accepted and mrd["failed"] and mrd["got"] == 100
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+
+
+@case
+def cpllk_names_its_function():
+    env = Environment(Params("large"), 5)
+    ep = env.ep
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6), (0x150, 3, 4),
+                         (0x164, 0xF, 0x90000000), (0x148, 3, 9)):
+        assert ep.config_write(0, off, be, val, 2) == "allow"
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.make_key(direction, 1, sub, 0, 0x40)
+            env.key_loaded(direction, 1, sub, 0)
+    assert ep.command(8, 0, 1, 0) == 0
+
+    # VF 2 logs it, the bus of the requester ID is not compared
+    cpllk = tlps.completion(0x0100, 0x0702, 4, tlps.CPL_SC, 4, 0)
+    cpllk.fmt_type = TlpType.CPL_LOCKED
+    env.submit(tlps.pack(cpllk))
+    assert ep.cfg.aer[2].status == 1 << aer.UNX_COMP and ep.cfg.aer[0].status == 0
+    assert ep.cfg.aer[2].pointer == aer.UNX_COMP
+
+    # a VF above NumVFs is no function, so the PF logs it
+    cpllk.requester_id = tlps._id(0x0209)
+    env.submit(tlps.pack(cpllk))
+    assert ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+
+    # its disposition does not depend on the state: VF 3 in ERROR logs it
+    for op in (1, 2, 3):
+        assert ep.command(op, 3, 1, 0) == 0
+    assert ep.command(6, 3, 0, 0) == 0 and ep.fence[3]
+    ep.config_write(3, 0x48, 1, 0x2910 | 0x6, 2)
+    env.submit(env.other_tlp("cpllk", 3, 1))
+    assert ep.cfg.aer[3].status == 1 << aer.UNX_COMP and not ep.messages
+
+    # on an inactive stream the router's error comes first
+    env.submit(env.other_tlp("cpllk", 1, 5))
+    assert ep.cfg.aer[1].status == 1 << aer.UNX_COMP | 1 << aer.IDE
+    assert ep.cfg.aer[1].pointer == aer.UNX_COMP
+
+
+@case
+def stream_completion_routed_ahead_of_its_checks():
+    # A completion from another stream with a failing tag: the router logs it
+    # as unexpected first, and the read it aimed at does not fail.
+    env, mrd = bound_read()
+    item = env.host_cpl[5][0]
+    forged = env.protect(item["tlp"], 2, bad_tag=True)
+    env.submit(forged)
+    record = env.ep.cfg.aer[0]
+    assert record.status == 1 << aer.UNX_COMP | 1 << aer.IDE
+    assert record.pointer == aer.UNX_COMP
+    assert env.ep.failed[2] and not env.ep.failed[1] and env.ep.state[0] == 2
+    assert not mrd.get("failed")
+    while env.host_cpl:
+        env.submit(env.host_cpl_pop())
+    assert mrd["got"] == 256 and not mrd.get("failed")
+
+    # the read's own completion with a failing tag: read failed, bytes arrived
+    env, mrd = bound_read()
+    env.submit(env.host_cpl_take(5, bad_tag=True))
+    assert mrd["failed"] and mrd["got"] == 64
+    assert env.ep.cfg.aer[0].status == 1 << aer.IDE
+
+
+@case
+def completion_timeout_rules():
+    from spk_model import bridge
+    # a timeout logs with a header of zero, and a late completion of the
+    # orphaned tag is unexpected
+    env, mrd = one_read()
+    bridge.env = env
+    env.submit(env.host_cpl_pop())
+    stale = env.host_cpl[5][0]["tlp"]
+    bridge._timeout(["0"])
+    record = env.ep.cfg.aer[0]
+    assert record.status == 1 << aer.COMP_TIME and record.header == [0, 0, 0, 0]
+    assert mrd["failed"] and mrd["timed_out"]
+    env.submit(tlps.pack(stale))
+    assert last_disp(env).reason == "orphaned by timeout"
+    assert record.status == 1 << aer.COMP_TIME | 1 << aer.UNX_COMP
+
+    # a read that has already failed logs no timeout
+    env, mrd = one_read()
+    bridge.env = env
+    env.submit(env.host_cpl_take(5, poison=True))
+    bridge._timeout(["0"])
+    assert env.ep.cfg.aer[0].status == 1 << aer.POISON and mrd["timed_out"]
+    bridge.env = None
+
+
+@case
+def completion_beside_a_locked_write():
+    # The hold applies to completions of the function that the write sends to
+    # ERROR. One of another function, or after a write the filter allows, is
+    # taken normally.
+    env, mrd = one_read("small")
+    ep = env.ep
+    for off, be, val in ((0x150, 3, 4), (0x164, 0xF, 0x90000000), (0x148, 3, 9)):
+        ep.config_write(0, off, be, val, 2)
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.make_key(direction, 1, sub, 0, 0x10)
+            env.key_loaded(direction, 1, sub, 0)
+    ep.command(8, 0, 1, 0)
+    for op in (1, 2):
+        assert ep.command(op, 2, 1, 0) == 0
+    env.submit(env.cfg_write(2, 0x48, 0x1, 0x2910 | 0x2))
+    assert ep.state[2] == 1
+    env.submit(env.host_cpl_pop())
+    assert last_disp(env).accepted and mrd["got"] == 64
+    env.submit(env.cfg_write(2, 0x04, 0x3, 0x4))
+    assert ep.state[2] == 3 and ep.fence[2]
+    env.submit(env.host_cpl_pop())
+    assert last_disp(env).accepted and mrd["got"] == 128
+    assert ep.cfg.aer[0].status == 0 and env.failed == 0
+
+
+@case
+def completion_beside_an_flr_write():
+    # No hold behind Initiate FLR: up to 4 cycles after the write's last beat a
+    # completion may still reach the unfenced function, so its error is free
+    env, mrd = one_read()
+    env.now = 50
+    env.submit(env.cfg_write(0, 0x48, 0x2, 0x8000))
+    assert env.ep.fence[0] and env.ep.flr_pending[0]
+    env.submit(env.host_cpl_take(5, poison=True))
+    assert last_disp(env).reason == "fenced" and env.ep.cfg.aer[0].unknown
+    assert mrd["got"] == 64
+
+    # from 5 cycles after that beat on the fence is certain
+    env, mrd = one_read()
+    env.now = 50
+    ident, _ = env.submit(env.cfg_write(0, 0x48, 0x2, 0x8000))
+    env.rx_done(ident, 60)
+    env.now = 65
+    env.submit(env.host_cpl_take(5, poison=True))
+    record = env.ep.cfg.aer[0]
+    assert last_disp(env).reason == "fenced" and not record.unknown and record.status == 0
+
+
 # ----------------------------------------------------------------------------
 # MSI-X, AER and DOE
 # ----------------------------------------------------------------------------

@@ -280,6 +280,7 @@ def _purge(args):
 def _flr_done(args):
     f = _int(args[0])
     env.ep.flr_done(f)
+    env.reset_write.pop(f, None)
     env.ep.msix_service()
     return "ok"
 
@@ -327,9 +328,11 @@ def _timeout(args):
         if queue and int(queue[0]["tlp"].requester_id) & 0xFF == f:
             del env.host_cpl[tag]
             entry = env.dma_mrd_by_tag.get(tag)
+            # a read that has already failed logs no timeout
+            if entry is None or not entry[1].get("failed"):
+                env.ep.log_error(f, aer.COMP_TIME, bytes(16))
             if entry is not None:
                 entry[1]["failed"] = entry[1]["timed_out"] = True
-            env.ep.log_error(f, aer.COMP_TIME, bytes(16))
     return "ok"
 
 

@@ -508,8 +508,9 @@ class Endpoint:
     # ------------------------------------------------------------------------
     # Receive disposition
     # ------------------------------------------------------------------------
-    def receive(self, wire_bytes, waiting=()):
-        """Disposition of one received TLP."""
+    def receive(self, wire_bytes, waiting=(), lookup=None):
+        """Disposition of one received TLP. lookup is the router's tag lookup of
+        a completion, which reports its routing errors ahead of the stream checks."""
         data = bytes(wire_bytes)
         prefix = wire.parse_prefix(data)
         if prefix is None and data[0] >> 5 == 4:
@@ -554,6 +555,9 @@ class Endpoint:
                 self.log_error(f, aer.MALF if reject == "malformed mps" else aer.UNSUP,
                                tlps.header_bytes(tlp))
                 routing_logged = True
+
+        if prefix is not None and k in ("cpl", "cpld") and lookup is not None:
+            result.lookup = lookup(result)
 
         # stream checks
         if prefix is not None:

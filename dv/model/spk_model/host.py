@@ -74,6 +74,7 @@ class Environment:
         self.tx_used = set()
         self.fail_ident = {}
         self.fail_cycle = {}
+        self.reset_write = {}
 
     # ------------------------------------------------------------------------
     # Checking
@@ -265,7 +266,7 @@ class Environment:
         ident = self.next_id
         self.next_id += 1
         before = list(self.ep.fence)
-        disp = self.ep.receive(data, tuple(waiting) + tuple(self.waiting))
+        disp = self.ep.receive(data, tuple(waiting) + tuple(self.waiting), self.completion_lookup)
         newly = [f for f in range(self.p.func_n) if not before[f] and self.ep.fence[f]]
         disp.ident = ident
         # The release limit holds for a path left idle, on the shortest stream TLP
@@ -277,6 +278,9 @@ class Environment:
         by_write = []
         if disp.tlp is not None and tlps.kind(disp.tlp) == "cfgwr":
             by_write = [f for f in newly if self.ep.state[f] == 3]
+            for f in newly:
+                if self.ep.state[f] != 3:
+                    self.reset_write[f] = ident
         # Only a configuration write has a bound on its fence. A stream failure
         # fences its functions at the tag verdict, so their fence is not timed.
         timed_fence = newly if disp.tlp is not None and tlps.kind(disp.tlp) == "cfgwr" else []
@@ -285,10 +289,8 @@ class Environment:
         if disp.stream_fail is not None:
             self.stream_failed(disp.stream_fail[0])
             self.fail_ident[disp.stream_fail[0]] = ident
-        if disp.reason == "tag failure" and tlps.kind(disp.tlp) in ("cpl", "cpld"):
-            entry = self.dma_mrd_by_tag.get(disp.tlp.tag)
-            if entry is not None:
-                entry[1]["failed"] = True
+        if disp.stream_fail is not None or disp.reason == "failed stream":
+            self.completion_failed_stream(disp)
         for f in newly:
             self.function_fenced(f)
             # the 8-cycle limit counts from the last beat, which is not sent yet
@@ -1128,19 +1130,19 @@ class Environment:
             del self.host_cpl[tag]
         return self.protect(item["tlp"], item["stream"])
 
-    def completion_arrived(self, disp):
-        """A completion sent to the block: what it logs, whether its data may
-        reach R, and what it counts toward the retirement of its tag."""
+    def completion_lookup(self, disp):
+        """The router's tag lookup of a received completion. It runs ahead of the
+        stream checks, logs what the router reports at once and returns the
+        verdict that the rest of the completion's handling follows."""
         tlp = disp.tlp
         status = tlp.status if disp.raw_status is None else disp.raw_status
         func = int(tlp.requester_id) & 0xFF
         header = logged_header(disp)
-        disp.accepted = False
-        disp.action = "drop"
         entry = self.dma_mrd_by_tag.get(tlp.tag)
 
-        # tag lookup: an outstanding tag of its function, with the read's protection
+        # an outstanding tag of its function, with the read's protection
         named = False
+        mrd = None
         if entry is not None:
             record, mrd = entry
             if func == record["func"]:
@@ -1148,25 +1150,34 @@ class Environment:
                     named = disp.prefix is None
                 else:
                     named = disp.prefix is not None and disp.prefix["stream"] == mrd["protection"]
+        disp.mrd = mrd if named else None
         fenced = func < self.p.func_n and (self.ep.fence[func] or self.ep.state[func] == 3)
 
         # Fenced, or after its read failed: dropped without logging. A completion
         # that directly follows the configuration write that fenced its function
         # is held for one cycle by the router, so it is taken here in link order.
-        if named and (fenced or mrd.get("failed")):
-            disp.reason = "fenced" if fenced else "after failure"
+        if named and fenced:
+            disp.reason = "fenced"
+            if self.reset_settling(func) and (status != tlps.CPL_SC or tlp.ep
+                                              or not self.fits(mrd, tlp)):
+                # the router may still take it as unfenced and log its error
+                self.ep.cfg.aer[func].unknown = True
             self.count_bytes(mrd, tlp)
             self.retire(tlp.tag)
-            return
-
-        # CRS answers configuration requests only, so it is unexpected, and it
-        # still fails and ends a read that it names
-        if status == tlps.CPL_CRS:
-            disp.reason = "unexpected completion"
-            if named:
-                mrd["failed"] = mrd["ended"] = True
+            return "fenced"
+        if named and mrd.get("timed_out"):
+            disp.reason = "orphaned by timeout"
             self.log_unexpected(func, header)
-            return
+            return "unexpected"
+        if named and mrd.get("failed"):
+            disp.reason = "after failure"
+            self.count_bytes(mrd, tlp)
+            self.retire(tlp.tag)
+            return "after failure"
+
+        # CRS is reported with the status, after the tag of a stream completion
+        if status == tlps.CPL_CRS and named:
+            return "crs"
 
         ok = False
         if named:
@@ -1176,27 +1187,84 @@ class Environment:
         if not ok:
             disp.reason = "unexpected completion"
             self.log_unexpected(func, header)
-            return
+            return "unexpected"
 
         # The root port splits a read only at its 64-byte completion boundary.
         # The breaking completion's bytes count as arrived.
-        if status == tlps.CPL_SC and not tlp.ep and len(tlp.data) < remaining \
+        if status == tlps.CPL_SC and len(tlp.data) < remaining \
                 and (next_addr + len(tlp.data)) % 64:
             disp.reason = "unexpected completion"
             mrd["failed"] = True
             self.count_bytes(mrd, tlp)
             self.log_unexpected(func, header)
+            return "unexpected"
+        return "accept"
+
+    def reset_settling(self, f):
+        """The router holds a completion only behind a write that causes ERROR.
+        The fence of an Initiate FLR write comes up to 4 cycles after its last
+        beat, so a completion that reaches the router before then may miss it."""
+        ident = self.reset_write.get(f)
+        if ident is None or ident not in self.sent:
+            return False
+        last = self.sent[ident]["last"]
+        return last is None or self.now <= last + 4
+
+    @staticmethod
+    def fits(mrd, tlp):
+        """Byte count and lower address as expected, and split on the boundary."""
+        got = mrd.get("got", 0)
+        remaining = mrd["len"] - got
+        next_addr = mrd["addr"] + got
+        if tlp.byte_count != remaining or tlp.lower_address != next_addr & 0x7F:
+            return False
+        return len(tlp.data) >= remaining or (next_addr + len(tlp.data)) % 64 == 0
+
+    def completion_failed_stream(self, disp):
+        """A stream completion that its stream checks dropped. When the router had
+        accepted it, its read fails and its bytes count as arrived."""
+        if getattr(disp, "lookup", None) not in ("accept", "crs"):
+            return
+        disp.mrd["failed"] = True
+        self.count_bytes(disp.mrd, disp.tlp)
+        self.retire(disp.tlp.tag)
+
+    def completion_arrived(self, disp):
+        """A completion that passed its stream checks, or a clear one: what it
+        logs, whether its data may reach R, and what it counts toward the
+        retirement of its tag."""
+        if not hasattr(disp, "lookup"):
+            disp.lookup = self.completion_lookup(disp)
+        tlp = disp.tlp
+        status = tlp.status if disp.raw_status is None else disp.raw_status
+        func = int(tlp.requester_id) & 0xFF
+        disp.accepted = False
+        disp.action = "drop"
+        mrd = disp.mrd
+
+        # CRS answers configuration requests only, so it is unexpected, and it
+        # still fails and ends a read that it names
+        if disp.lookup == "crs":
+            disp.reason = "unexpected completion"
+            mrd["failed"] = mrd["ended"] = True
+            self.log_unexpected(func, logged_header(disp))
+            return
+        if disp.lookup != "accept":
             return
 
         disp.accepted = True
         disp.action = "cpl"
         mrd["last_ident"] = disp.ident
+
+        # A poisoned completion logs as poisoned only, and its status still ends the read
         if tlp.ep:
             mrd["failed"] = True
             mrd["got"] = mrd.get("got", 0) + len(tlp.data)
-            self.ep.log_error(func, aer.POISON, header)
+            if status != tlps.CPL_SC:
+                mrd["ended"] = True
+            self.ep.log_error(func, aer.POISON, logged_header(disp))
             return
-        if status in (tlps.CPL_UR, tlps.CPL_CA) or disp.raw_status is not None:
+        if status != tlps.CPL_SC:
             bit = aer.REC_TARGET_ABORT if status == tlps.CPL_CA else aer.REC_MASTER_ABORT
             self.ep.cfg.funcs[func].status_err |= bit
             mrd["failed"] = mrd["ended"] = True

@@ -296,10 +296,13 @@ Weaknesses found by tests, probes or reading the design:
   short with zero strobes, and does not time the transmit fence of a stream
   failure, because section 6.3 bounds only fences from configuration writes.
 - The reference model treats tags held by a timeout, fence or reset as
-  retired, because it does not time them, and it does not count the bytes of
-  completions dropped on a failed stream toward their tags (section 8.2), so
+  retired once their R beats have left, because it does not time them, so
   the random test allows an UNLOCK after a stream failure to wait up to two
   completion timeouts.
+- A completion with an error status or poison in the first 4 cycles of the
+  fence of an Initiate FLR write may be logged or dropped, because the router
+  holds only a completion behind a write that causes ERROR (section 8.2), so
+  the model leaves that function's AER registers unchecked after one.
 - The reference model lets a TLP taken at `m_tx` in the cycle that
   `link_reset` rises keep its old key set. The random test checks neither
   IRQ_STATUS bit 5, the AER registers nor DISCARD_COUNT.
