@@ -682,6 +682,15 @@ def completion_after_fencing_write():
     assert not load.cfg.aer[0].status
 
 
+def quiet(action):
+    """Run action with the model's error lines kept off the output."""
+    saved, sys.stdout = sys.stdout, io.StringIO()
+    try:
+        return action()
+    finally:
+        sys.stdout = saved
+
+
 def bound_read(build="large"):
     """The PF in RUN on stream 1, with stream 2 active and a 256-byte DMA read
     outstanding as tag 5 on stream 1."""
@@ -912,6 +921,56 @@ def completion_beside_an_flr_write():
     env.submit(env.host_cpl_take(5, poison=True))
     record = env.ep.cfg.aer[0]
     assert last_disp(env).reason == "fenced" and not record.unknown and record.status == 0
+
+
+@case
+def lock_wait_ends_on_quiescence():
+    from spk_model import bridge
+    env = Environment(Params("large"), 13)
+    bridge.env = env
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.make_key(direction, 1, sub, 0, 0x40)
+            env.key_loaded(direction, 1, sub, 0)
+    assert bridge._cmd(["8", "0", "1", "0"]) == "0"
+    assert bridge._cmd(["1", "0", "1", "0"]) == "0"
+    env.dma_read(3, 0, 0x4000, 1)
+
+    # the read keeps LOCK waiting, and the function refuses both directions
+    assert bridge._cmd(["2", "0", "0", "0"]) == "0"
+    assert env.ep.state[0] == 0 and not env.ep.bound[0] and env.ep.lockgen[0] == 0
+    env.submit(env.mem_write(0, 0x100, bytes(8)))
+    assert last_disp(env).reason == "fenced or waiting"
+    assert env.dma_read(4, 0, 0x8000, 1) == 2
+    env.dma_r(4, 0, 2, 1)
+
+    # ending the wait with the read unfinished is an error
+    saved = env.ep.wait_cmd, env.waiting.copy(), env.wait_work
+    assert quiet(lambda: bridge._cmd_done([])) == "0" and env.failed == 1
+    env.ep.wait_cmd, env.waiting, env.wait_work = saved
+    env.ep.state[0], env.ep.bound[0], env.ep.lockgen[0] = 0, False, 0
+    env.failed = 0
+
+    # once its completion and R beat are through, LOCK takes effect
+    env.tx_mrd(tlps.mem_read(0, 0x4000, 64, 5), 0, None, 10)
+    mrd = env.dma_mrd_by_tag[5][1]
+    env.submit(env.host_cpl_pop())
+    env.dma_r(3, int.from_bytes(mrd["data"], "little"), 0, 1)
+    assert 5 not in env.dma_mrd_by_tag
+    assert bridge._cmd_done([]) == "0" and env.failed == 0
+    assert env.ep.state[0] == 1 and env.ep.bound[0] and env.ep.lockgen[0] == 1
+    assert 0 not in env.waiting
+
+    # STOP fences at once and drains, and its end clears an older fence limit
+    assert bridge._cmd(["3", "0", "0", "0"]) == "0"
+    env.fence_cycle[0] = 5
+    assert bridge._cmd(["4", "0", "0", "0"]) == "0"
+    assert env.ep.fence[0] and env.ep.state[0] == 2 and env.ep.protection(0) == 1
+    assert bridge._cmd_done([]) == "0" and env.failed == 0
+    assert env.ep.state[0] == 0 and not env.ep.fence[0] and 0 not in env.fence_cycle
+    bridge.env = None
 
 
 # ----------------------------------------------------------------------------

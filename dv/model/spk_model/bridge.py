@@ -147,6 +147,7 @@ def _cmd(args):
     env.cmd_status = status
     if env.ep.wait_cmd is not None:
         env.waiting.add(f)
+        env.wait_started(f)
     env.ep.msix_service()
     # The fence is up when the command ends, and cmd_end starts its 8 cycles
     env.cmd_fenced = []
@@ -178,6 +179,7 @@ def _cmd_done(args):
     if status is not None:
         env.cmd_status = status
         env.waiting.discard(wait[1])
+        env.wait_ended(wait[0], wait[1], status)
         env.ep.msix_service()
     return "%d" % getattr(env, "cmd_status", 0)
 
@@ -280,6 +282,7 @@ def _purge(args):
 def _flr_done(args):
     f = _int(args[0])
     env.ep.flr_done(f)
+    env.fence_cycle.pop(f, None)
     env.reset_write.pop(f, None)
     env.ep.msix_service()
     return "ok"

@@ -74,6 +74,8 @@ class Environment:
         self.tx_used = set()
         self.fail_ident = {}
         self.fail_cycle = {}
+        self.resets = 0
+        self.wait_work = None
         self.reset_write = {}
 
     # ------------------------------------------------------------------------
@@ -396,6 +398,44 @@ class Environment:
     def fence_now(self, f):
         self.function_fenced(f)
         self.fence_cycle[f] = self.now + 8
+
+    # ------------------------------------------------------------------------
+    # Waits of LOCK, STOP and UNLOCK
+    # ------------------------------------------------------------------------
+    def wait_started(self, f):
+        """Work of f under way when its command starts to wait. The function is
+        quiescent only once all of it has finished, so the wait cannot end earlier."""
+        self.wait_work = {
+            "func": f,
+            "resets": self.resets,
+            "reads": [r for q in self.dma_reads.values() for r in q if r["func"] == f],
+            "writes": [r for q in self.dma_writes.values() for r in q if r["func"] == f],
+            "tags": [(tag, entry[1]) for tag, entry in self.dma_mrd_by_tag.items()
+                     if entry[0]["func"] == f],
+        }
+
+    def wait_ended(self, op, f, status):
+        """The command's wait has ended with status."""
+        work, self.wait_work = self.wait_work, None
+        if status == 0 and op in (4, 5):
+            # the fence is down, so a later STOP's drain is not held to an old limit
+            self.fence_cycle.pop(f, None)
+        if work is None or work["func"] != f or work["resets"] != self.resets or status != 0:
+            return
+        names = {2: "LOCK", 4: "STOP", 5: "UNLOCK"}
+        for record in work["reads"]:
+            self.check(not any(r is record for q in self.dma_reads.values() for r in q),
+                       "%s of function %d ended before the R beats of DMA read ID %d at %#x"
+                       % (names[op], f, record["id"], record["addr"]))
+        for record in work["writes"]:
+            self.check(record["b_done"],
+                       "%s of function %d ended before the B of DMA write ID %d at %#x"
+                       % (names[op], f, record["id"], record["addr"]))
+        for tag, mrd in work["tags"]:
+            entry = self.dma_mrd_by_tag.get(tag)
+            self.check(entry is None or entry[1] is not mrd,
+                       "%s of function %d ended with read tag %#x outstanding"
+                       % (names[op], f, tag))
 
     def release_latency(self, ident, cycle, what, checked=True):
         entry = self.sent.get(ident)
@@ -1387,6 +1427,7 @@ class Environment:
         self.host_cpl.clear()
         self.dma_mrd_by_tag.clear()
         self.in_link = 0
+        self.resets += 1
         self.tolerate_until = self.now + 400
         for entry in self.ep.msix_out + self.ep.messages:
             entry["optional"] = True

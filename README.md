@@ -299,6 +299,10 @@ Weaknesses found by tests, probes or reading the design:
   retired once their R beats have left, because it does not time them, so
   the random test allows an UNLOCK after a stream failure to wait up to two
   completion timeouts.
+- The reference model checks that LOCK, STOP and UNLOCK end only after the
+  DMA transactions and read tags that their function had open when the
+  command was issued have finished. It does not check the transmit queue and
+  MSI-X parts of quiescence (section 6.2).
 - A completion with an error status or poison in the first 4 cycles of the
   fence of an Initiate FLR write may be logged or dropped, because the router
   holds only a completion behind a write that causes ERROR (section 8.2), so
