@@ -147,6 +147,7 @@ def _cmd(args):
     env.cmd_status = status
     if env.ep.wait_cmd is not None:
         env.waiting.add(f)
+        env.wait_started(f)
     env.ep.msix_service()
     # The fence is up when the command ends, and cmd_end starts its 8 cycles
     env.cmd_fenced = []
@@ -178,6 +179,7 @@ def _cmd_done(args):
     if status is not None:
         env.cmd_status = status
         env.waiting.discard(wait[1])
+        env.wait_ended(wait[0], wait[1], status)
         env.ep.msix_service()
     return "%d" % getattr(env, "cmd_status", 0)
 
@@ -280,6 +282,8 @@ def _purge(args):
 def _flr_done(args):
     f = _int(args[0])
     env.ep.flr_done(f)
+    env.fence_cycle.pop(f, None)
+    env.reset_write.pop(f, None)
     env.ep.msix_service()
     return "ok"
 
@@ -327,9 +331,11 @@ def _timeout(args):
         if queue and int(queue[0]["tlp"].requester_id) & 0xFF == f:
             del env.host_cpl[tag]
             entry = env.dma_mrd_by_tag.get(tag)
+            # a read that has already failed logs no timeout
+            if entry is None or not entry[1].get("failed"):
+                env.ep.log_error(f, aer.COMP_TIME, bytes(16))
             if entry is not None:
                 entry[1]["failed"] = entry[1]["timed_out"] = True
-            env.ep.log_error(f, aer.COMP_TIME, bytes(16))
     return "ok"
 
 
