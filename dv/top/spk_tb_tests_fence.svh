@@ -527,6 +527,264 @@ task automatic test_link_reset_axi();
 endtask
 
 // ----------------------------------------------------------------------------
+// link_reset with a stream TLP inside the receive path
+// ----------------------------------------------------------------------------
+// One stream TLP at a time on an idle path: a posted write of 4 or 256 bytes,
+// or the single completion of a DMA read of one beat or of 256 bytes. The
+// block first sees link_reset a given number of edges after the edge that
+// takes the TLP's first beat, and that offset steps one cycle at a time from
+// the next edge to past the latest release that section 12.1 allows (24
+// cycles after the last beat), so the reset meets the TLP at every depth:
+// first beat just taken, mid message, all data in with the tag pending, the
+// verdict pending, and released. The outcome of the cut TLP is free (it
+// reaches AXI or not), except that a write not yet offered on AW when the
+// reset is seen never starts (section 11.2).
+//
+// After each reset the functions leave ERROR, the host enumerates again and
+// firmware loads new keys for every stream, turns every stream on and binds
+// VF s+1 to stream s. The host then sends a TLP like the cut one on its
+// stream, and then posted writes and completions of both sizes on every
+// stream. Every one must verify and reach AXI as the model has it, with no
+// stream failure and no function in ERROR.
+localparam int LRG_KINDS = 4;
+
+bit lrg_armed = 0;
+int lrg_func = -1;
+longint lrg_first = -1;
+longint lrg_last = -1;
+longint lrg_fire = -1;
+longint lrg_aw = -1;
+longint lrg_r_ok = -1;
+longint lrg_slverr = 0;
+
+// Edges are given by the value of cycle that an edge samples
+always @(posedge clk) begin
+  if (s_dma_rvalid && s_dma_rready && s_dma_rresp != 0) lrg_slverr++;
+  if (lrg_armed) begin
+    if (lrg_first < 0 && s_rx_valid && s_rx_ready && |s_rx_sop) lrg_first = cycle;
+    if (lrg_first >= 0 && lrg_last < 0 && s_rx_valid && s_rx_ready && |s_rx_eop)
+      lrg_last = cycle;
+    if (lrg_aw < 0 && m_mmio_awvalid && int'(m_mmio_awuser) == lrg_func) lrg_aw = cycle;
+    if (lrg_r_ok < 0 && s_dma_rvalid && s_dma_rready && s_dma_rresp == 0) lrg_r_ok = cycle;
+  end
+end
+
+function automatic int lrg_bytes(input int kind);
+  case (kind)
+    0: return 4;
+    2: return DATA_W / 8;
+    default: return 256;
+  endcase
+endfunction
+
+function automatic string lrg_name(input int kind);
+  return $sformatf("%s of %0d bytes", kind < 2 ? "posted write" : "completion", lrg_bytes(kind));
+endfunction
+
+function automatic void lrg_arm(input int func);
+  lrg_func = func;
+  lrg_first = -1;
+  lrg_last = -1;
+  lrg_fire = -1;
+  lrg_aw = -1;
+  lrg_r_ok = -1;
+  lrg_armed = 1;
+endfunction
+
+// For a completion, the DMA read whose MRd the host answers: one MRd, answered
+// by a single completion that the host holds until it is sent
+task automatic lrg_prepare(input int kind, input int func);
+  int nbytes, polls;
+  if (kind < 2) return;
+  nbytes = lrg_bytes(kind);
+  cpl_pump = 0;
+  void'(py($sformatf("set cpl_tail %0d", nbytes)));
+  u_dma.read($urandom_range(15), func,
+             (longint'($urandom_range(1023)) << 12) + longint'($urandom_range(15)) * 256,
+             nbytes / (DATA_W / 8));
+  polls = 0;
+  while (py("cpl_count") == "0" && polls < 200) begin
+    wait_cycles(10);
+    polls++;
+  end
+  check(polls < 200, $sformatf("the MRd of function %0d never left", func));
+  void'(py("set cpl_tail 0"));
+endtask
+
+task automatic lrg_push(input int kind, input int func);
+  int nbytes;
+  nbytes = lrg_bytes(kind);
+  if (kind < 2) host($sformatf("mem_wr %0d %0d %0d o", func, mmio_offset(func, nbytes), nbytes));
+  else rx_cpl($sformatf("func=%0d", func));
+endtask
+
+// Host enumeration, new keys on every stream, VF s+1 bound to stream s in RUN
+task automatic lrg_setup();
+  enumerate(STREAM_N);
+  for (int f = 1; f <= STREAM_N; f++) set_mps(f, 1);
+  wait_idle();
+  for (int s = 0; s < STREAM_N; s++) stream_up(s);
+  for (int s = 0; s < STREAM_N; s++) bring_up(s + 1, s);
+  apb_write(REG_IRQ_STATUS, 32'h98);
+  void'(py("irq_events clear"));
+endtask
+
+// Errors counted so far, by the model, the testbench and the port checker
+function automatic int lrg_errors();
+  string field[$];
+  words(py("result"), field);
+  return field[1].atoi() + sv_failed + u_dut.u_top_chk.failures;
+endfunction
+
+// TLPs on every stream after the re-keying, the first one like the cut TLP
+task automatic lrg_traffic(input int kind, input int stream, input string where);
+  logic [31:0] value;
+  longint slverr;
+  int writes[int];
+  slverr = lrg_slverr;
+  for (int f = 1; f <= STREAM_N; f++) writes[f] = mmio_aw_count[f];
+  lrg_prepare(kind, stream + 1);
+  lrg_push(kind, stream + 1);
+  cpl_pump = 1;
+  wait_idle(8000);
+  for (int s = 0; s < STREAM_N; s++) begin
+    for (int k = 0; k < LRG_KINDS; k++) begin
+      int nbytes;
+      nbytes = lrg_bytes(k);
+      if (k < 2) lrg_push(k, s + 1);
+      else dma_read(s + 1, nbytes / (DATA_W / 8));
+    end
+  end
+  wait_idle(12000);
+  for (int s = 0; s < STREAM_N; s++) check_stream_status(s);
+  for (int f = 1; f <= STREAM_N; f++) check_if_status(f);
+  apb_read(REG_IRQ_STATUS, value);
+  check(value[4:3] == 0,
+        $sformatf("%s: IRQ_STATUS %08x shows a stream failure or an ERROR entry", where, value));
+  check(lrg_slverr == slverr,
+        $sformatf("%s: %0d DMA R beats with an error response", where, lrg_slverr - slverr));
+  for (int f = 1; f <= STREAM_N; f++) begin
+    int want;
+    want = 2 + (kind < 2 && f == stream + 1);
+    check(mmio_aw_count[f] - writes[f] == want,
+          $sformatf("%s: %0d of %0d posted writes of function %0d reached AXI", where,
+                    mmio_aw_count[f] - writes[f], want, f));
+  end
+endtask
+
+// One run of the sequence: the TLP sent, link_reset seen offset edges after
+// its first beat was taken, the recovery and the traffic after it
+task automatic lrg_round(input int kind, input int stream, input int offset,
+                         input longint released_at, output bit failed);
+  logic [31:0] value;
+  logic error;
+  int func, errors, waited;
+  string where, depth, outcome;
+  func = stream + 1;
+  errors = lrg_errors();
+  where = $sformatf("%s on stream %0d, link_reset %0d cycles after its first beat", lrg_name(kind),
+                    stream, offset);
+  lrg_prepare(kind, func);
+  lrg_arm(func);
+  lrg_push(kind, func);
+
+  // link_reset is set at the edge before the one that must first see it
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (!(s_rx_valid && s_rx_ready && |s_rx_sop) && waited < 2000);
+  check(waited < 2000, $sformatf("%s: the TLP never started", where));
+  if (offset == 1) $display("link_reset gcm: first beat seen at cycle %0d, monitor has %0d", cycle, lrg_first);
+  repeat (offset - 1) @(posedge clk);
+  link_reset <= 1;
+  void'(py("link_reset"));
+  lrg_fire = lrg_first + offset;
+
+  // accesses in the first cycle after the reset (section 11.4)
+  wait_cycles(3);
+  host("cfg_rd 0 0x04");
+  host($sformatf("mem_rd 0 %0d 8 c", mmio_offset(0, 8)));
+  offer_at_reset_end(0);
+  @(posedge clk);
+  link_reset <= 0;
+  u_apb.transfer(0, REG_IRQ_STATUS, 0, value, error, 1);
+  check(value[7] && !error, $sformatf("%s: IRQ_STATUS %08x misses link_reset", where, value));
+  cpl_pump = 1;
+  wait_idle(20000);
+  lrg_armed = 0;
+
+  // a write not offered on AW by the edge that sees link_reset is discarded
+  check(kind >= 2 || lrg_aw < 0 || lrg_aw <= lrg_fire,
+        $sformatf("%s: the write was first offered on AW %0d cycles after link_reset",
+                  where, lrg_aw - lrg_fire));
+  if (lrg_last < 0 || offset <= lrg_last - lrg_first) depth = "arriving";
+  else if (offset <= released_at) depth = "inside";
+  else depth = "released";
+  if (kind < 2) outcome = lrg_aw >= 0 ? "reached AXI" : "dropped";
+  else outcome = lrg_r_ok >= 0 ? "reached AXI" : "ended with SLVERR";
+
+  for (int s = 0; s < STREAM_N; s++) check_stream_status(s);
+  for (int f = 1; f <= STREAM_N; f++) check_if_status(f);
+  for (int f = 1; f <= STREAM_N; f++) fw_cmd(OP_UNLOCK, f);
+  wait_zeroize();
+  apb_write(REG_IRQ_STATUS, 32'h98);
+  void'(py("irq_events clear"));
+  lrg_setup();
+  lrg_traffic(kind, stream, where);
+  errors = lrg_errors() - errors;
+  failed = errors != 0;
+  $display("link_reset gcm: %s (%s, last beat +%0d): cut TLP %s, traffic after re-keying %s",
+           where, depth, lrg_last >= 0 ? lrg_last - lrg_first : -1, outcome,
+           failed ? $sformatf("FAILED with %0d errors", errors) : "passed");
+endtask
+
+task automatic test_link_reset_gcm();
+  string failing;
+  int rounds, fails;
+  failing = "";
+  rounds = 0;
+  fails = 0;
+  lrg_setup();
+  void'(py("set latency_check 0"));
+  for (int kind = 0; kind < LRG_KINDS; kind++) begin
+    longint released_at, last, limit;
+    int stream;
+
+    // reference run without a reset: last beat and release, as edges after the first beat
+    stream = kind % STREAM_N;
+    lrg_prepare(kind, stream + 1);
+    lrg_arm(stream + 1);
+    lrg_push(kind, stream + 1);
+    wait_idle(8000);
+    lrg_armed = 0;
+    last = lrg_last - lrg_first;
+    released_at = (kind < 2 ? lrg_aw : lrg_r_ok) - lrg_first;
+    check(lrg_first >= 0 && lrg_last >= 0 && (kind < 2 ? lrg_aw : lrg_r_ok) >= 0,
+          $sformatf("%s without a reset: never released", lrg_name(kind)));
+    // the latest release that section 12.1 allows, and two cycles past it
+    limit = last + 24;
+    if (released_at > limit) limit = released_at;
+    limit += 2;
+    $display("link_reset gcm: %s, last beat %0d and release %0d cycles after the first beat, offsets 1 to %0d",
+             lrg_name(kind), last, released_at, limit);
+
+    for (int offset = 1; offset <= limit; offset++) begin
+      bit failed;
+      stream = (offset * 5 + kind) % STREAM_N;
+      lrg_round(kind, stream, offset, released_at, failed);
+      rounds++;
+      if (failed) begin
+        fails++;
+        failing = {failing, $sformatf(" %s/stream %0d/+%0d;", lrg_name(kind), stream, offset)};
+      end
+    end
+  end
+  $display("link_reset gcm: %0d of %0d rounds failed%s", fails, rounds,
+           fails != 0 ? {":", failing} : "");
+endtask
+
+// ----------------------------------------------------------------------------
 // Test selection
 // ----------------------------------------------------------------------------
 task automatic run_test_fence(input string name);
@@ -540,6 +798,7 @@ task automatic run_test_fence(input string name);
     "top-fence-tag-fail": test_fence_tag_fail();
     "top-fence-teardown": test_fence_teardown();
     "top-link-reset-axi": test_link_reset_axi();
+    "top-link-reset-gcm", "top-link-reset-gcm-small": test_link_reset_gcm();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

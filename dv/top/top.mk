@@ -142,6 +142,12 @@ TOP_CASES += \
     top-fence-teardown:large:57:12000 \
     top-link-reset-axi:large:58:22000
 
+# link_reset with a stream TLP at each depth of the receive path, one run of
+# the reset, re-keying and traffic on every stream per offset
+TOP_CASES += \
+    top-link-reset-gcm:large:83:4000000 \
+    top-link-reset-gcm-small:small:84:4000000
+
 # Key reload, zeroize and key-set hazards, the receive key race, and the
 # random test of the small build
 TOP_CASES += \
