@@ -536,7 +536,8 @@ endtask
 // the next edge to past the latest release that section 12.1 allows (24
 // cycles after the last beat), so the reset meets the TLP at every depth:
 // first beat just taken, mid message, all data in with the tag pending, the
-// verdict pending, and released. The outcome of the cut TLP is free (it
+// verdict pending, and released. link_reset lasts one cycle at odd offsets
+// and five at even ones. The outcome of the cut TLP is free (it
 // reaches AXI or not), except that a write not yet offered on AW when the
 // reset is seen never starts (section 11.2).
 //
@@ -553,6 +554,7 @@ int lrg_func = -1;
 longint lrg_first = -1;
 longint lrg_last = -1;
 longint lrg_fire = -1;
+bit lrg_cut = 0;
 longint lrg_aw = -1;
 longint lrg_r_ok = -1;
 longint lrg_slverr = 0;
@@ -562,7 +564,9 @@ always @(posedge clk) begin
   if (s_dma_rvalid && s_dma_rready && s_dma_rresp != 0) lrg_slverr++;
   if (lrg_armed) begin
     if (lrg_first < 0 && s_rx_valid && s_rx_ready && |s_rx_sop) lrg_first = cycle;
-    if (lrg_first >= 0 && lrg_last < 0 && s_rx_valid && s_rx_ready && |s_rx_eop)
+    // the last beat of the cut TLP, never one of a TLP after the reset
+    if (link_reset) lrg_cut = 1;
+    if (lrg_first >= 0 && lrg_last < 0 && !lrg_cut && s_rx_valid && s_rx_ready && |s_rx_eop)
       lrg_last = cycle;
     if (lrg_aw < 0 && m_mmio_awvalid && int'(m_mmio_awuser) == lrg_func) lrg_aw = cycle;
     if (lrg_r_ok < 0 && s_dma_rvalid && s_dma_rready && s_dma_rresp == 0) lrg_r_ok = cycle;
@@ -586,6 +590,7 @@ function automatic void lrg_arm(input int func);
   lrg_first = -1;
   lrg_last = -1;
   lrg_fire = -1;
+  lrg_cut = 0;
   lrg_aw = -1;
   lrg_r_ok = -1;
   lrg_armed = 1;
@@ -682,8 +687,8 @@ task automatic lrg_round(input int kind, input int stream, input int offset,
   string where, depth, outcome;
   func = stream + 1;
   errors = lrg_errors();
-  where = $sformatf("%s on stream %0d, link_reset %0d cycles after its first beat", lrg_name(kind),
-                    stream, offset);
+  where = $sformatf("%s on stream %0d, link_reset of %0d cycles seen %0d cycles after its first beat",
+                    lrg_name(kind), stream, offset % 2 ? 1 : 5, offset);
   lrg_prepare(kind, func);
   lrg_arm(func);
   lrg_push(kind, func);
@@ -695,20 +700,30 @@ task automatic lrg_round(input int kind, input int stream, input int offset,
     waited++;
   end while (!(s_rx_valid && s_rx_ready && |s_rx_sop) && waited < 2000);
   check(waited < 2000, $sformatf("%s: the TLP never started", where));
-  if (offset == 1) $display("link_reset gcm: first beat seen at cycle %0d, monitor has %0d", cycle, lrg_first);
   repeat (offset - 1) @(posedge clk);
   link_reset <= 1;
   void'(py("link_reset"));
-  lrg_fire = lrg_first + offset;
 
-  // accesses in the first cycle after the reset (section 11.4)
-  wait_cycles(3);
-  host("cfg_rd 0 0x04");
-  host($sformatf("mem_rd 0 %0d 8 c", mmio_offset(0, 8)));
-  offer_at_reset_end(0);
-  @(posedge clk);
-  link_reset <= 0;
-  u_apb.transfer(0, REG_IRQ_STATUS, 0, value, error, 1);
+  if (offset % 2) begin
+    // the shortest link_reset, one cycle, and accesses soon after it
+    @(posedge clk);
+    link_reset <= 0;
+    wait_cycles(2);
+    host("cfg_rd 0 0x04");
+    host($sformatf("mem_rd 0 %0d 8 c", mmio_offset(0, 8)));
+    apb_read(REG_IRQ_STATUS, value);
+    error = 0;
+  end else begin
+    // five cycles, and accesses in the first cycle after it (section 11.4)
+    wait_cycles(3);
+    host("cfg_rd 0 0x04");
+    host($sformatf("mem_rd 0 %0d 8 c", mmio_offset(0, 8)));
+    offer_at_reset_end(0);
+    @(posedge clk);
+    link_reset <= 0;
+    u_apb.transfer(0, REG_IRQ_STATUS, 0, value, error, 1);
+  end
+  lrg_fire = lrg_first + offset;
   check(value[7] && !error, $sformatf("%s: IRQ_STATUS %08x misses link_reset", where, value));
   cpl_pump = 1;
   wait_idle(20000);

@@ -143,10 +143,11 @@ TOP_CASES += \
     top-link-reset-axi:large:58:22000
 
 # link_reset with a stream TLP at each depth of the receive path, one run of
-# the reset, re-keying and traffic on every stream per offset
+# the reset, re-keying and traffic on every stream per offset. A passing run
+# takes 1,334,000 cycles in the large build and 421,000 in the small one.
 TOP_CASES += \
-    top-link-reset-gcm:large:83:4000000 \
-    top-link-reset-gcm-small:small:84:4000000
+    top-link-reset-gcm:large:83:5400000 \
+    top-link-reset-gcm-small:small:84:1700000
 
 # Key reload, zeroize and key-set hazards, the receive key race, and the
 # random test of the small build
