@@ -74,6 +74,7 @@ class Environment:
         self.tx_used = set()
         self.fail_ident = {}
         self.fail_cycle = {}
+        self.state_before_fence = {}
 
     # ------------------------------------------------------------------------
     # Checking
@@ -265,6 +266,7 @@ class Environment:
         ident = self.next_id
         self.next_id += 1
         before = list(self.ep.fence)
+        states_before = list(self.ep.state)
         disp = self.ep.receive(data, tuple(waiting) + tuple(self.waiting))
         newly = [f for f in range(self.p.func_n) if not before[f] and self.ep.fence[f]]
         disp.ident = ident
@@ -293,6 +295,7 @@ class Environment:
             self.function_fenced(f)
             # the 8-cycle limit counts from the last beat, which is not sent yet
             self.fence_cycle[f] = 1 << 62
+            self.state_before_fence[f] = states_before[f]
         tlp = disp.tlp
         if disp.action == "deliver" and tlps.kind(tlp) == "mwr":
             self.posted_delivered += 1
@@ -342,6 +345,7 @@ class Environment:
         """ERROR or a fence: what was queued for the function may or may not
         still happen, and what was refused must not."""
         self.fenced_ever.add(f)
+        self.state_before_fence.pop(f, None)
         busy = any(e["func"] == f for e in self.mmio_writes + self.mmio_reads)
         busy = busy or any(e.get("func") == f or (e.get("disp") is not None
                                                   and e["disp"].func == f)
@@ -782,7 +786,7 @@ class Environment:
     # ------------------------------------------------------------------------
     # Accelerator DMA
     # ------------------------------------------------------------------------
-    def dma_refused(self, func, addr, beats, size, burst):
+    def dma_refused(self, func, addr, beats, size, burst, before_fence=False):
         p, cfg, ep = self.p, self.ep.cfg, self.ep
         if size != p.dma_size or burst != 1 or addr % p.bus_bytes:
             return True
@@ -790,9 +794,20 @@ class Environment:
             return True
         if not cfg.bus_master(func):
             return True
-        if ep.state[func] in (1, 3) or ep.fence[func] or func in self.waiting:
+        if before_fence:
+            state, fence = self.state_before_fence.get(func, ep.state[func]), False
+        else:
+            state, fence = ep.state[func], ep.fence[func]
+        if state in (1, 3) or fence or func in self.waiting:
             return True
         return False
+
+    def dma_may_pass(self, refused, func, addr, beats, size, burst):
+        """A TLP sent to the block but not yet taken may have fenced the
+        function here, so a request that the design takes before that TLP
+        arrives is still accepted (section 6.3)."""
+        return (refused and self.fence_settling(func)
+                and not self.dma_refused(func, addr, beats, size, burst, before_fence=True))
 
     def fence_settling(self, f):
         """A fence that a received TLP raised may not be up in the design yet, so
@@ -807,6 +822,7 @@ class Environment:
         if data is None:
             data = bytes(self.rng.getrandbits(8) for _ in range(nbytes))
         refused = self.dma_refused(func, addr, beats, size, burst)
+        may_pass = self.dma_may_pass(refused, func, addr, beats, size, burst)
         # The transmit limit holds from an idle path to the first TLP of the write
         busy = any(r["tlps"] for r in self.dma_order.get("w", []))
         busy = busy or any(not m["sent"] for r in self.dma_order.get("r", [])
@@ -816,7 +832,7 @@ class Environment:
                   "resp": RESP_SLVERR if refused else RESP_OKAY, "b_done": False,
                   "protection": self.ep.protection(func), "wlast": None, "order": self.dma_next}
         self.dma_next += 1
-        if not refused:
+        if not refused or may_pass:
             mps = self.ep.cfg.mps(func)
             pos = addr
             while pos < addr + nbytes:
@@ -954,11 +970,12 @@ class Environment:
         size = self.p.dma_size if size is None else size
         nbytes = beats * self.p.bus_bytes
         refused = self.dma_refused(func, addr, beats, size, burst)
+        may_pass = self.dma_may_pass(refused, func, addr, beats, size, burst)
         record = {"id": ident, "func": func, "addr": addr, "nbytes": nbytes, "mrds": [],
-                  "resp": RESP_SLVERR if refused else RESP_OKAY, "beats": beats,
+                  "resp": RESP_SLVERR if refused and not may_pass else RESP_OKAY, "beats": beats,
                   "protection": self.ep.protection(func), "data": {}, "next_beat": 0,
                   "writes_before": [w for w in self.dma_order.get("w", []) if w["b_done"]]}
-        if not refused:
+        if not refused or may_pass:
             mrrs = self.ep.cfg.mrrs(func)
             pos = addr
             while pos < addr + nbytes:
