@@ -85,6 +85,13 @@ top-lock-drain, top-lock-wait                  LOCK and its wait for quiescence 
 top-forge                                      Tag failures, forged and replayed TLPs
 top-reset, top-link-reset                      ``rst`` and ``link_reset`` under traffic, first access
 top-link-reset-axi                             ``link_reset`` with AXI bursts open, first access
+top-link-reset-gcm, top-link-reset-gcm-small   ``link_reset`` at every depth of the receive path under one
+                                               stream TLP, then new keys and traffic on every stream
+top-link-reset-burst                           ``link_reset`` of one and of four cycles at every depth of
+                                               the receive GCM under a burst of stream TLPs on several
+                                               streams, two starts a beat, then new keys and traffic on
+                                               every stream
+top-link-reset-burst-small                     The same test in the small build
 top-credits                                    Transmit and receive credits exhausted and returned
 top-special                                    Unsupported TLPs, bad lengths, UR and CA completions
 top-counter-max, top-counter-queue             Counters at their maximum and exhausted sub-streams

@@ -800,6 +800,196 @@ task automatic test_link_reset_gcm();
 endtask
 
 // ----------------------------------------------------------------------------
+// link_reset in a burst of stream TLPs
+// ----------------------------------------------------------------------------
+// The host sends a burst of stream TLPs back to back, which the large build
+// packs two starts to a beat: posted writes of 4 to 256 bytes and one 256-byte
+// completion, spread over several streams. link_reset is seen an offset of
+// edges after the burst's first beat, stepped one cycle at a time to two
+// cycles past the latest release of its last TLP, so every depth of the
+// receive GCM holds a cut TLP in some round, and most rounds cut several at
+// once. The reset lasts one cycle at odd offsets and four at even ones.
+//
+// After each reset the block is brought up again as in the sweep above. The
+// same burst is then sent again, followed by traffic on every stream, and
+// every TLP must verify and reach AXI with no stream failure and no
+// function leaving RUN.
+localparam int LRB_TLPS = 7;
+localparam int LRB_CPL = 2;
+
+bit lrb_armed = 0;
+bit lrb_cut = 0;
+longint lrb_first = -1;
+longint lrb_last = -1;
+longint lrb_release = -1;
+int lrb_ends = 0;
+int lrb_pairs = 0;
+
+always @(posedge clk) begin
+  if (lrb_armed) begin
+    if (lrb_first < 0 && s_rx_valid && s_rx_ready && |s_rx_sop) lrb_first = cycle;
+    if (link_reset) lrb_cut = 1;
+    if (!lrb_cut && s_rx_valid && s_rx_ready) begin
+      lrb_ends += $countones(s_rx_eop);
+      if (|s_rx_eop) lrb_last = cycle;
+      if ($countones(s_rx_sop) > 1) lrb_pairs++;
+    end
+    if ((m_mmio_awvalid && m_mmio_awready) || (s_dma_rvalid && s_dma_rready && s_dma_rlast))
+      lrb_release = cycle;
+  end
+end
+
+// Payload bytes of each TLP of the burst, the completion at LRB_CPL
+function automatic int lrb_bytes(input int index);
+  case (index)
+    0: return 4;
+    1: return 256;
+    3: return 36;
+    4: return 4;
+    5: return 128;
+    6: return 12;
+    default: return 256;
+  endcase
+endfunction
+
+function automatic int lrb_stream(input int base, input int index);
+  return (base + 3 * index) % STREAM_N;
+endfunction
+
+function automatic void lrb_arm();
+  lrb_cut = 0;
+  lrb_first = -1;
+  lrb_last = -1;
+  lrb_release = -1;
+  lrb_ends = 0;
+  lrb_pairs = 0;
+  lrb_armed = 1;
+endfunction
+
+// The read whose completion rides in the burst is sent first, and the host
+// holds its completion until the burst is queued.
+task automatic lrb_send(input int base);
+  lrg_prepare(3, lrb_stream(base, LRB_CPL) + 1);
+  for (int i = 0; i < LRB_TLPS; i++) begin
+    int func;
+    func = lrb_stream(base, i) + 1;
+    if (i == LRB_CPL) lrg_push(3, func);
+    else host($sformatf("mem_wr %0d %0d %0d o", func, mmio_offset(func, lrb_bytes(i)),
+                        lrb_bytes(i)));
+  end
+endtask
+
+// The burst again after re-keying, then traffic on every stream
+task automatic lrb_traffic(input int base, input string where);
+  longint slverr;
+  int writes[int];
+  slverr = lrg_slverr;
+  for (int f = 1; f <= STREAM_N; f++) writes[f] = mmio_aw_count[f];
+  lrb_send(base);
+  cpl_pump = 1;
+  wait_idle(8000);
+  check(lrg_slverr == slverr,
+        $sformatf("%s: the burst after re-keying gave %0d DMA R beats with an error response",
+                  where, lrg_slverr - slverr));
+  for (int f = 1; f <= STREAM_N; f++) begin
+    int want;
+    want = 0;
+    for (int i = 0; i < LRB_TLPS; i++) want += i != LRB_CPL && lrb_stream(base, i) + 1 == f;
+    check(mmio_aw_count[f] - writes[f] == want,
+          $sformatf("%s: %0d of %0d posted writes of function %0d in the burst after re-keying reached AXI",
+                    where, mmio_aw_count[f] - writes[f], want, f));
+  end
+  lrg_traffic(0, base, where);
+endtask
+
+task automatic lrb_round(input int base, input int offset, output bit failed);
+  logic [31:0] value;
+  int errors, waited, hold, ends;
+  string where;
+  errors = lrg_errors();
+  hold = offset % 2 ? 1 : 4;
+  where = $sformatf("burst from stream %0d, link_reset of %0d cycles seen %0d cycles after its first beat",
+                    base, hold, offset);
+  lrb_arm();
+  lrb_send(base);
+
+  // link_reset is set at the edge before the one that must first see it
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (!(s_rx_valid && s_rx_ready && |s_rx_sop) && waited < 2000);
+  check(waited < 2000, $sformatf("%s: the burst never started", where));
+  repeat (offset - 1) @(posedge clk);
+  link_reset <= 1;
+  void'(py("link_reset"));
+  repeat (hold) @(posedge clk);
+  link_reset <= 0;
+  ends = lrb_ends;
+  wait_cycles(2);
+  apb_read(REG_IRQ_STATUS, value);
+  check(value[7], $sformatf("%s: IRQ_STATUS %08x misses link_reset", where, value));
+  cpl_pump = 1;
+  wait_idle(20000);
+  lrb_armed = 0;
+
+  for (int s = 0; s < STREAM_N; s++) check_stream_status(s);
+  for (int f = 1; f <= STREAM_N; f++) check_if_status(f);
+  for (int f = 1; f <= STREAM_N; f++) fw_cmd(OP_UNLOCK, f);
+  wait_zeroize();
+  apb_write(REG_IRQ_STATUS, 32'h98);
+  void'(py("irq_events clear"));
+  lrg_setup();
+  lrb_traffic(base, where);
+  errors = lrg_errors() - errors;
+  failed = errors != 0;
+  $display("link_reset burst: %s (%0d of %0d TLPs fully taken): traffic after re-keying %s",
+           where, ends, LRB_TLPS, failed ? $sformatf("FAILED with %0d errors", errors) : "passed");
+endtask
+
+task automatic test_link_reset_burst();
+  string failing;
+  int fails, rounds;
+  longint last, released, limit;
+  failing = "";
+  fails = 0;
+  rounds = 0;
+  lrg_setup();
+  void'(py("set latency_check 0"));
+
+  // reference run without a reset
+  lrb_arm();
+  lrb_send(0);
+  wait_idle(8000);
+  lrb_armed = 0;
+  check(lrb_first >= 0 && lrb_ends == LRB_TLPS && lrb_release >= 0,
+        $sformatf("burst without a reset: %0d of %0d TLPs taken", lrb_ends, LRB_TLPS));
+  check(SEG_N == 1 || lrb_pairs > 0, "burst without a reset: no beat carried two TLP starts");
+  last = lrb_last - lrb_first;
+  released = lrb_release - lrb_first;
+  // the latest release that section 12.1 allows, and two cycles past it
+  limit = last + 24;
+  if (released > limit) limit = released;
+  limit += 2;
+  $display("link_reset burst: %0d TLPs, %0d beats with two starts, last beat %0d and release %0d cycles after the first beat, offsets 1 to %0d",
+           LRB_TLPS, lrb_pairs, last, released, limit);
+
+  for (int offset = 1; offset <= limit; offset++) begin
+    bit failed;
+    int base;
+    base = (offset * 5) % STREAM_N;
+    lrb_round(base, offset, failed);
+    rounds++;
+    if (failed) begin
+      fails++;
+      failing = {failing, $sformatf(" stream %0d/+%0d;", base, offset)};
+    end
+  end
+  $display("link_reset burst: %0d of %0d rounds failed%s", fails, rounds,
+           fails != 0 ? {":", failing} : "");
+endtask
+
+// ----------------------------------------------------------------------------
 // Test selection
 // ----------------------------------------------------------------------------
 task automatic run_test_fence(input string name);
@@ -814,6 +1004,7 @@ task automatic run_test_fence(input string name);
     "top-fence-teardown": test_fence_teardown();
     "top-link-reset-axi": test_link_reset_axi();
     "top-link-reset-gcm", "top-link-reset-gcm-small": test_link_reset_gcm();
+    "top-link-reset-burst", "top-link-reset-burst-small": test_link_reset_burst();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -149,6 +149,14 @@ TOP_CASES += \
     top-link-reset-gcm:large:83:5400000 \
     top-link-reset-gcm-small:small:84:1700000
 
+# link_reset in a burst of seven stream TLPs on several streams, two starts a
+# beat in the large build, one run of the reset, re-keying and traffic per
+# offset. The limits allow about 45 rounds in the large build and 60 in the
+# small one at four times the cycles of a round of the sweep above.
+TOP_CASES += \
+    top-link-reset-burst:large:85:2400000 \
+    top-link-reset-burst-small:small:86:1200000
+
 # Key reload, zeroize and key-set hazards, the receive key race, and the
 # random test of the small build
 TOP_CASES += \
