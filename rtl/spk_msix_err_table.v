@@ -61,10 +61,10 @@ module spk_msix_err_table #(
     output wire              post_room,
 
     // oversized table access, logged as a completer abort
-    output reg              abort_evt_valid,
-    output reg [FUNC_W-1:0] abort_evt_func,
-    output reg              abort_evt_write,
-    output reg [     127:0] abort_evt_hdr,
+    output wire              abort_evt_valid,
+    output wire [FUNC_W-1:0] abort_evt_func,
+    output wire              abort_evt_write,
+    output wire [     127:0] abort_evt_hdr,
 
     // function state
     input wire [       7:0] cfg_bus,
@@ -385,87 +385,40 @@ module spk_msix_err_table #(
   wire host_two = mx_req_len_dw == 11'd2;
   wire host_wr = host_take && mx_req_write && host_size_ok && !host_pba;
   wire [1:0] dw0_sel = mx_req_addr[3:2];
-  wire dw0_full = mx_req_fbe == 4'hF;
-  wire dw1_full = mx_req_lbe == 4'hF;
-
-  // DW n of the entry written by this request
-  reg [3:0] wr_dw;
-  reg [31:2] wr_val0;
-  reg [31:0] wr_val1;
-  reg [31:0] wr_val2;
-  reg wr_mask;
-
-  always @* begin
-    wr_dw   = 4'd0;
-    wr_val0 = mx_req_data[31:2];
-    wr_val1 = mx_req_data[31:0];
-    wr_val2 = mx_req_data[31:0];
-    wr_mask = mx_req_data[0];
-    if (host_wr) begin
-      if (host_two) begin
-        if (dw0_sel[1]) begin
-          wr_dw[2] = dw0_full;
-          wr_dw[3] = dw1_full;
-          wr_mask  = mx_req_data[32];
-        end else begin
-          wr_dw[0] = dw0_full;
-          wr_dw[1] = dw1_full;
-          wr_val1  = mx_req_data[63:32];
-        end
-      end else begin
-        wr_dw[dw0_sel] = dw0_full;
-      end
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Table RAMs
   // --------------------------------------------------------------------------
-  // The depth is padded to a power of two because the wrapper reads with a
-  // full-width address. The rows above ENTRY_N are never addressed.
   wire irq_read = doe_take || pend_take || new_send;
   wire [ENTRY_W-1:0] irq_entry = doe_take ? {ENTRY_W{1'b0}} :
       cand_pick ? cand_entry : req_entry;
   wire host_rd = host_take && !mx_req_write && host_size_ok && !host_pba;
+  wire ram_read = host_rd || irq_read;
   wire [ENTRY_W-1:0] ram_addr = host_take ? host_entry : irq_entry;
   wire [31:2] ram_lo;
   wire [31:0] ram_hi;
   wire [31:0] ram_data;
+  wire mask_we;
+  wire mask_wdata;
 
-  spk_ram_sp #(
-      .WIDTH(30),
-      .DEPTH(ENTRY_P)
-  ) u_addr_lo (
-      .clk  (clk),
-      .en   (host_rd || wr_dw[0] || irq_read),
-      .we   (wr_dw[0]),
-      .addr (ram_addr),
-      .wdata(wr_val0),
-      .rdata(ram_lo)
-  );
-
-  spk_ram_sp #(
-      .WIDTH(32),
-      .DEPTH(ENTRY_P)
-  ) u_addr_hi (
-      .clk  (clk),
-      .en   (host_rd || wr_dw[1] || irq_read),
-      .we   (wr_dw[1]),
-      .addr (ram_addr),
-      .wdata(wr_val1),
-      .rdata(ram_hi)
-  );
-
-  spk_ram_sp #(
-      .WIDTH(32),
-      .DEPTH(ENTRY_P)
-  ) u_data (
-      .clk  (clk),
-      .en   (host_rd || wr_dw[2] || irq_read),
-      .we   (wr_dw[2]),
-      .addr (ram_addr),
-      .wdata(wr_val2),
-      .rdata(ram_data)
+  spk_msix_err_entry #(
+      .ENTRY_W(ENTRY_W),
+      .ENTRY_P(ENTRY_P)
+  ) u_entry (
+      .clk        (clk),
+      .host_wr    (host_wr),
+      .host_two   (host_two),
+      .host_dw    (dw0_sel),
+      .mx_req_fbe (mx_req_fbe),
+      .mx_req_lbe (mx_req_lbe),
+      .mx_req_data(mx_req_data),
+      .ram_read   (ram_read),
+      .ram_addr   (ram_addr),
+      .ram_lo     (ram_lo),
+      .ram_hi     (ram_hi),
+      .ram_data   (ram_data),
+      .mask_we    (mask_we),
+      .mask_wdata (mask_wdata)
   );
 
   // --------------------------------------------------------------------------
@@ -491,8 +444,8 @@ module spk_msix_err_table #(
       pend_reg       <= {ENTRY_N{1'b0}};
       doe_pend_reg   <= 1'b0;
     end else begin
-      if (wr_dw[3]) begin
-        mask_reg[host_entry] <= wr_mask;
+      if (mask_we) begin
+        mask_reg[host_entry] <= mask_wdata;
       end
       if (pend_set_reg) begin
         pend_reg[pend_set_entry_reg] <= 1'b1;
@@ -522,21 +475,6 @@ module spk_msix_err_table #(
   // Stage 1: RAM read
   // --------------------------------------------------------------------------
   reg [FUNC_W-1:0] s1_func_reg;
-  reg              s1_mask_reg;
-  reg [      31:0] s1_pba_reg;
-  reg              s1_pba_sel_reg;
-  reg              s1_abort_reg;
-  reg [       1:0] s1_dw_reg;
-  reg              s1_two_reg;
-  reg [      19:2] s1_addr_reg;
-  reg [      10:0] s1_len_reg;
-  reg [       3:0] s1_fbe_reg;
-  reg [       3:0] s1_lbe_reg;
-  reg [      15:0] s1_reqid_reg;
-  reg [       7:0] s1_tag_reg;
-  reg [       2:0] s1_attr_reg;
-  reg [       2:0] s1_tc_reg;
-  reg              s1_write_reg;
   reg [      31:0] pba_value;
 
   always @* begin
@@ -562,21 +500,6 @@ module spk_msix_err_table #(
     end
     s1_func_reg    <= host_take ? mx_req_func : doe_take ? {FUNC_W{1'b0}} :
         pend_take ? sel_func_reg : req_func;
-    s1_mask_reg <= mask_pad[host_entry];
-    s1_pba_reg <= pba_value;
-    s1_pba_sel_reg <= host_pba;
-    s1_abort_reg <= !host_size_ok;
-    s1_dw_reg <= dw0_sel;
-    s1_two_reg <= host_two;
-    s1_addr_reg <= mx_req_addr;
-    s1_len_reg <= mx_req_len_dw;
-    s1_fbe_reg <= mx_req_fbe;
-    s1_lbe_reg <= mx_req_lbe;
-    s1_reqid_reg <= mx_req_reqid;
-    s1_tag_reg <= mx_req_tag;
-    s1_attr_reg <= mx_req_attr;
-    s1_tc_reg <= mx_req_tc;
-    s1_write_reg <= mx_req_write;
   end
 
   // --------------------------------------------------------------------------
@@ -594,123 +517,56 @@ module spk_msix_err_table #(
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: host completion
+  // Stage 2: host completion and abort event
   // --------------------------------------------------------------------------
-  reg  [31:0] entry_dw[0:3];
-  wire [31:0] cpl_dw0;
-  wire [31:0] cpl_dw1;
+  wire [FUNC_W-1:0] cpl_func;
 
-  always @* begin
-    entry_dw[0] = {ram_lo, 2'b00};
-    entry_dw[1] = ram_hi;
-    entry_dw[2] = ram_data;
-    entry_dw[3] = {31'd0, s1_mask_reg};
-  end
-
-  assign cpl_dw0 = s1_pba_sel_reg ? (s1_dw_reg[0] ? 32'd0 : s1_pba_reg) : entry_dw[s1_dw_reg];
-  assign cpl_dw1 = s1_pba_sel_reg ? 32'd0 : entry_dw[{s1_dw_reg[1], 1'b1}];
-
-  // Byte count and lower address from the enables
-  wire [1:0] first_skip = s1_fbe_reg[0] ? 2'd0 : s1_fbe_reg[1] ? 2'd1 :
-      s1_fbe_reg[2] ? 2'd2 : s1_fbe_reg[3] ? 2'd3 : 2'd0;
-  wire [1:0] first_top = s1_fbe_reg[3] ? 2'd3 : s1_fbe_reg[2] ? 2'd2 : s1_fbe_reg[1] ? 2'd1 : 2'd0;
-  wire [1:0] last_top = s1_lbe_reg[3] ? 2'd3 : s1_lbe_reg[2] ? 2'd2 : s1_lbe_reg[1] ? 2'd1 : 2'd0;
-  wire [12:0] one_dw_bytes = (s1_fbe_reg == 4'd0) ? 13'd1 :
-      ({11'd0, first_top} - {11'd0, first_skip} + 13'd1);
-  wire [12:0] many_dw_bytes = {s1_len_reg[10:0], 2'b00} - {11'd0, first_skip} -
-      (13'd3 - {11'd0, last_top});
-  // A 4 KiB byte count is encoded as zero, so bit 12 is dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [12:0] byte_count = (s1_len_reg == 11'd1) ? one_dw_bytes : many_dw_bytes;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [6:0] lower_addr = {s1_addr_reg[6:2], first_skip};
-  wire [2:0] cpl_status = s1_abort_reg ? `SPK_CPL_CA : `SPK_CPL_SC;
-  wire [1:0] cpl_len = s1_abort_reg ? 2'd0 : s1_two_reg ? 2'd2 : 2'd1;
-  wire [15:0] completer_id = {cfg_bus, {(8 - FUNC_W) {1'b0}}, s1_func_reg};
-  wire [127:0] cpl_hdr;
-
-  assign cpl_hdr[7:0]    = s1_abort_reg ? {3'b000, `SPK_TYPE_CPL} : {3'b010, `SPK_TYPE_CPL};
-  assign cpl_hdr[15:8]   = {1'b0, s1_tc_reg, 1'b0, s1_attr_reg[2], 2'b00};
-  assign cpl_hdr[23:16]  = {2'b00, s1_attr_reg[1:0], 4'b0000};
-  assign cpl_hdr[31:24]  = {6'd0, cpl_len};
-  assign cpl_hdr[39:32]  = completer_id[15:8];
-  assign cpl_hdr[47:40]  = completer_id[7:0];
-  assign cpl_hdr[55:48]  = {cpl_status, 1'b0, byte_count[11:8]};
-  assign cpl_hdr[63:56]  = byte_count[7:0];
-  assign cpl_hdr[71:64]  = s1_reqid_reg[15:8];
-  assign cpl_hdr[79:72]  = s1_reqid_reg[7:0];
-  assign cpl_hdr[87:80]  = s1_tag_reg;
-  assign cpl_hdr[95:88]  = {1'b0, lower_addr};
-  assign cpl_hdr[127:96] = 32'd0;
-
-  reg               cpl_hdr_pend_reg;
-  reg               cpl_data_pend_reg;
-  reg  [FUNC_W-1:0] cpl_func_reg;
-  reg  [     127:0] cpl_hdr_reg;
-  reg  [      10:0] cpl_len_reg;
-  reg  [      63:0] cpl_data_reg;
-  wire              s1_read = s1_valid_reg && s1_host_reg && !s1_write_reg;
-
-  always @(posedge clk) begin
-    if (rst || link_reset) begin
-      cpl_hdr_pend_reg  <= 1'b0;
-      cpl_data_pend_reg <= 1'b0;
-    end else begin
-      if (s1_read) begin
-        cpl_hdr_pend_reg  <= 1'b1;
-        cpl_data_pend_reg <= !s1_abort_reg;
-      end else begin
-        if (mx_cpl_tx_ready) cpl_hdr_pend_reg <= 1'b0;
-        if (mx_cpl_tx_data_ready) cpl_data_pend_reg <= 1'b0;
-      end
-    end
-    if (s1_read) begin
-      cpl_func_reg <= s1_func_reg;
-      cpl_hdr_reg  <= cpl_hdr;
-      cpl_len_reg  <= {9'd0, cpl_len};
-      cpl_data_reg <= {s1_two_reg ? cpl_dw1 : 32'd0, cpl_dw0};
-    end
-  end
-
-  assign cpl_busy             = cpl_hdr_pend_reg || cpl_data_pend_reg;
-
-  assign mx_cpl_tx_valid      = cpl_hdr_pend_reg;
-  assign mx_cpl_tx_func       = cpl_func_reg;
-  assign mx_cpl_tx_hdr        = cpl_hdr_reg;
-  assign mx_cpl_tx_h4         = 1'b0;
-  assign mx_cpl_tx_len_dw     = cpl_len_reg;
-  assign mx_cpl_tx_data       = {{(DATA_W - 64) {1'b0}}, cpl_data_reg};
-  assign mx_cpl_tx_data_valid = cpl_data_pend_reg;
-  assign mx_cpl_tx_data_last  = cpl_data_pend_reg;
-
-  // --------------------------------------------------------------------------
-  // Oversized access event
-  // --------------------------------------------------------------------------
-  // Header of the request in header log order
-  wire [ 7:0] req_fmt_type = s1_write_reg ? {3'b010, `SPK_TYPE_MEM} : {3'b000, `SPK_TYPE_MEM};
-  wire [31:0] req_addr = {12'd0, s1_addr_reg, 2'b00};
-
-  always @(posedge clk) begin
-    if (rst || link_reset) begin
-      abort_evt_valid <= 1'b0;
-    end else begin
-      abort_evt_valid <= s1_valid_reg && s1_host_reg && s1_abort_reg;
-    end
-    abort_evt_func <= s1_func_reg;
-    abort_evt_write <= s1_write_reg;
-    abort_evt_hdr <= {
-      32'd0,
-      req_addr,
-      s1_reqid_reg,
-      s1_tag_reg,
-      s1_lbe_reg,
-      s1_fbe_reg,
-      req_fmt_type,
-      {1'b0, s1_tc_reg, 1'b0, s1_attr_reg[2], 2'b00},
-      {2'b00, s1_attr_reg[1:0], 2'b00, s1_len_reg[9:8]},
-      s1_len_reg[7:0]
-    };
-  end
+  spk_msix_err_cpl #(
+      .DATA_W(DATA_W),
+      .FUNC_W(FUNC_W)
+  ) u_cpl (
+      .clk                 (clk),
+      .rst                 (rst),
+      .link_reset          (link_reset),
+      .mx_req_addr         (mx_req_addr),
+      .mx_req_len_dw       (mx_req_len_dw),
+      .mx_req_fbe          (mx_req_fbe),
+      .mx_req_lbe          (mx_req_lbe),
+      .mx_req_reqid        (mx_req_reqid),
+      .mx_req_tag          (mx_req_tag),
+      .mx_req_attr         (mx_req_attr),
+      .mx_req_tc           (mx_req_tc),
+      .mx_req_write        (mx_req_write),
+      .host_mask           (mask_pad[host_entry]),
+      .host_pba            (host_pba),
+      .host_pba_value      (pba_value),
+      .host_size_ok        (host_size_ok),
+      .host_two            (host_two),
+      .host_dw             (dw0_sel),
+      .s1_valid            (s1_valid_reg),
+      .s1_host             (s1_host_reg),
+      .s1_func             (s1_func_reg),
+      .ram_lo              (ram_lo),
+      .ram_hi              (ram_hi),
+      .ram_data            (ram_data),
+      .cfg_bus             (cfg_bus),
+      .mx_cpl_tx_valid     (mx_cpl_tx_valid),
+      .mx_cpl_tx_ready     (mx_cpl_tx_ready),
+      .mx_cpl_tx_func      (mx_cpl_tx_func),
+      .mx_cpl_tx_hdr       (mx_cpl_tx_hdr),
+      .mx_cpl_tx_h4        (mx_cpl_tx_h4),
+      .mx_cpl_tx_len_dw    (mx_cpl_tx_len_dw),
+      .mx_cpl_tx_data      (mx_cpl_tx_data),
+      .mx_cpl_tx_data_valid(mx_cpl_tx_data_valid),
+      .mx_cpl_tx_data_ready(mx_cpl_tx_data_ready),
+      .mx_cpl_tx_data_last (mx_cpl_tx_data_last),
+      .abort_evt_valid     (abort_evt_valid),
+      .abort_evt_func      (abort_evt_func),
+      .abort_evt_write     (abort_evt_write),
+      .abort_evt_hdr       (abort_evt_hdr),
+      .cpl_busy            (cpl_busy),
+      .cpl_func            (cpl_func)
+  );
 
   // --------------------------------------------------------------------------
   // Quiescence
@@ -721,7 +577,7 @@ module spk_msix_err_table #(
     busy = {FUNC_N{1'b0}};
     if (s1_valid_reg) busy[s1_func_reg] = 1'b1;
     if (irq_push_valid) busy[irq_push_func] = 1'b1;
-    if (cpl_busy) busy[cpl_func_reg] = 1'b1;
+    if (cpl_busy) busy[cpl_func] = 1'b1;
   end
 
   assign table_busy = busy;

@@ -40,6 +40,8 @@ rtl/spk_mmio_read.v
 rtl/spk_mmio_write.v
 rtl/spk_msix_err.v
 rtl/spk_msix_err_aer.v
+rtl/spk_msix_err_cpl.v
+rtl/spk_msix_err_entry.v
 rtl/spk_msix_err_post.v
 rtl/spk_msix_err_rr.v
 rtl/spk_msix_err_table.v

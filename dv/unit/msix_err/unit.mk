@@ -6,6 +6,8 @@ MSIX_BUILD := $(BUILD_DIR)/msix_err
 MSIX_RTL   := $(RTL_DIR)/spk_msix_err.v \
               $(RTL_DIR)/spk_msix_err_table.v \
               $(RTL_DIR)/spk_msix_err_aer.v \
+              $(RTL_DIR)/spk_msix_err_cpl.v \
+              $(RTL_DIR)/spk_msix_err_entry.v \
               $(RTL_DIR)/spk_msix_err_post.v \
               $(RTL_DIR)/spk_msix_err_rr.v \
               $(RTL_DIR)/spk_ram_sp.v
