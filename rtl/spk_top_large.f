@@ -69,6 +69,7 @@ rtl/spk_rx_stream_out.v
 rtl/spk_rx_stream_rec.v
 rtl/spk_rx_stream_side.v
 rtl/spk_rx_stream_skid.v
+rtl/spk_rx_stream_verdict.v
 rtl/spk_tdi.v
 rtl/spk_tdi_cmd.v
 rtl/spk_tdi_func.v
