@@ -188,8 +188,6 @@ module spk_rx_stream #(
   wire [    STREAM_N-1:0] lk_failed;
   wire                    hq_push;
   wire [           128:0] hq_hdr;
-  wire                    hq_pop;
-  wire [           128:0] hq_head;
 
   spk_rx_stream_in #(
       .DATA_W  (DATA_W),
@@ -289,40 +287,8 @@ module spk_rx_stream #(
   );
 
   // --------------------------------------------------------------------------
-  // Raw headers for the error log
-  // --------------------------------------------------------------------------
-  // One entry per end record, from the GCM input to the verdict, so the
-  // queue covers the side records and the verdict queue together.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire hq_empty;
-  wire hq_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  spk_rx_stream_fifo #(
-      .WIDTH(129),
-      .DEPTH(SIDE_N + 16)
-  ) u_header_queue (
-      .clk      (clk),
-      .rst      (flush),
-      .push     (hq_push),
-      .push_data(hq_hdr),
-      .pop      (hq_pop),
-      .head     (hq_head),
-      .empty    (hq_empty),
-      .full     (hq_full)
-  );
-
-  // --------------------------------------------------------------------------
   // Rows and verdicts
   // --------------------------------------------------------------------------
-  wire                    vq_push;
-  wire [        VQ_W-1:0] vq_data;
-  wire                    vq_pop;
-  wire [        VQ_W-1:0] vq_head;
-  wire                    vq_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                    vq_full;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                    pw_valid;
   wire [        PA_W-1:0] pw_row;
   wire [      DATA_W-1:0] pw_data;
@@ -363,22 +329,6 @@ module spk_rx_stream #(
   wire [    STREAM_W-1:0] vd_evt_stream;
   wire [`SPK_SFAIL_W-1:0] vd_evt_cause;
 
-  // Records of clear TLPs queue behind a stream TLP waiting for its tag, one
-  // per beat for at most the tag gap.
-  spk_rx_stream_fifo #(
-      .WIDTH(VQ_W),
-      .DEPTH(16)
-  ) u_verdict_queue (
-      .clk      (clk),
-      .rst      (flush),
-      .push     (vq_push),
-      .push_data(vq_data),
-      .pop      (vq_pop),
-      .head     (vq_head),
-      .empty    (vq_empty),
-      .full     (vq_full)
-  );
-
   spk_rx_stream_out #(
       .DATA_W  (DATA_W),
       .FUNC_W  (FUNC_W),
@@ -391,7 +341,8 @@ module spk_rx_stream #(
       .P_ROWS  (P_ROWS),
       .PH_W    (PH_W),
       .NQ_W    (NQ_W),
-      .VQ_W    (VQ_W)
+      .VQ_W    (VQ_W),
+      .HQ_N    (SIDE_N + 16)
   ) u_out (
       .clk               (clk),
       .rst               (flush),
@@ -401,11 +352,6 @@ module spk_rx_stream #(
       .gcm_tag           (gcm_tag),
       .se_pop            (se_pop),
       .se_head           (se_head),
-      .vq_push           (vq_push),
-      .vq_data           (vq_data),
-      .vq_pop            (vq_pop),
-      .vq_head           (vq_head),
-      .vq_empty          (vq_empty),
       .pw_valid          (pw_valid),
       .pw_row            (pw_row),
       .pw_data           (pw_data),
@@ -451,8 +397,8 @@ module spk_rx_stream #(
       .vd_evt_cause      (vd_evt_cause),
       .count_rst         (rst),
       .rx_discard_count  (rx_discard_count),
-      .hq_pop            (hq_pop),
-      .hq_head           (hq_head),
+      .hq_push           (hq_push),
+      .hq_hdr            (hq_hdr),
       .vd_log_valid      (rxs_evt_valid),
       .vd_log_func       (rxs_evt_func),
       .vd_log_code       (rxs_evt_code),
@@ -614,36 +560,26 @@ module spk_rx_stream #(
   // --------------------------------------------------------------------------
   // Requests held per function
   // --------------------------------------------------------------------------
-  reg [6:0] busy_cnt_reg[0:FUNC_N-1];
-  integer f, g;
-
-  always @(posedge clk) begin
-    for (f = 0; f < FUNC_N; f = f + 1) begin
-      if (flush) begin
-        busy_cnt_reg[f] <= 7'd0;
-      end else begin : count
-        reg [6:0] up;
-        reg [6:0] down;
-        up   = 7'd0;
-        down = 7'd0;
-        for (g = 0; g < SEG_N; g = g + 1) begin
-          if (inc_valid[g] && inc_func[g*FUNC_W+:FUNC_W] == f[FUNC_W-1:0]) up = up + 1'b1;
-        end
-        if (vd_dec_valid && vd_dec_func == f[FUNC_W-1:0]) down = down + 1'b1;
-        if (vd_dec2_valid && vd_dec2_func == f[FUNC_W-1:0]) down = down + 1'b1;
-        if (ph_pop && !ph_skip && ph_func == f[FUNC_W-1:0]) down = down + 1'b1;
-        if (np_pop && mq_np_func == f[FUNC_W-1:0]) down = down + 1'b1;
-        busy_cnt_reg[f] <= busy_cnt_reg[f] + up - down;
-      end
-    end
-  end
-
-  genvar b;
-  generate
-    for (b = 0; b < FUNC_N; b = b + 1) begin : g_busy
-      assign rxs_rx_busy[b] = busy_cnt_reg[b] != 7'd0;
-    end
-  endgenerate
+  spk_rx_stream_busy #(
+      .SEG_N (SEG_N),
+      .FUNC_N(FUNC_N),
+      .FUNC_W(FUNC_W)
+  ) u_busy (
+      .clk          (clk),
+      .flush        (flush),
+      .inc_valid    (inc_valid),
+      .inc_func     (inc_func),
+      .vd_dec_valid (vd_dec_valid),
+      .vd_dec_func  (vd_dec_func),
+      .vd_dec2_valid(vd_dec2_valid),
+      .vd_dec2_func (vd_dec2_func),
+      .ph_pop       (ph_pop),
+      .ph_skip      (ph_skip),
+      .ph_func      (ph_func),
+      .np_pop       (np_pop),
+      .np_func      (mq_np_func),
+      .rxs_rx_busy  (rxs_rx_busy)
+  );
 
   // --------------------------------------------------------------------------
   // Stream failures

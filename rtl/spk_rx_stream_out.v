@@ -15,7 +15,8 @@ module spk_rx_stream_out #(
     parameter P_ROWS   = 160,
     parameter PH_W     = 8,
     parameter NQ_W     = 8,
-    parameter VQ_W     = 2 * REC_W + 149 + 2 * $clog2(P_ROWS)
+    parameter VQ_W     = 2 * REC_W + 149 + 2 * $clog2(P_ROWS),
+    parameter HQ_N     = 48
 ) (
     input wire clk,
     input wire rst,
@@ -29,13 +30,6 @@ module spk_rx_stream_out #(
     // side record
     output wire            se_pop,
     input  wire [SE_W-1:0] se_head,
-
-    // verdict queue (records waiting for their tag)
-    output wire            vq_push,
-    output wire [VQ_W-1:0] vq_data,
-    output wire            vq_pop,
-    input  wire [VQ_W-1:0] vq_head,
-    input  wire            vq_empty,
 
     // posted payload rows, two consecutive rows in a cycle
     output wire                      pw_valid,
@@ -92,13 +86,13 @@ module spk_rx_stream_out #(
     input  wire                    count_rst,
     output wire [            31:0] rx_discard_count,
 
-    // raw headers in verdict order, and the error event of each verdict
-    output wire                     hq_pop,
-    input  wire [            128:0] hq_head,
-    output wire                     vd_log_valid,
-    output wire [       FUNC_W-1:0] vd_log_func,
+    // raw headers in end record order, and the error event of each verdict
+    input  wire                       hq_push,
+    input  wire [              128:0] hq_hdr,
+    output wire                       vd_log_valid,
+    output wire [         FUNC_W-1:0] vd_log_func,
     output wire [`SPK_EVT_CODE_W-1:0] vd_log_code,
-    output wire [            127:0] vd_log_hdr
+    output wire [              127:0] vd_log_hdr
 );
 
   // --------------------------------------------------------------------------
@@ -383,10 +377,59 @@ module spk_rx_stream_out #(
   assign cb_wr2_row = second_row_reg;
   assign cb_wr2_data = second_data_reg;
 
+  // --------------------------------------------------------------------------
+  // Verdict queue
+  // --------------------------------------------------------------------------
   // Every row of a completion is written in the cycle after its last beat,
-  // so its record goes to the queue at once.
-  assign vq_push = ev;
-  assign vq_data = ev_vq;
+  // so its record goes to the queue at once. Records of clear TLPs queue
+  // behind a stream TLP waiting for its tag, one per beat for at most the
+  // tag gap.
+  wire vq_pop;
+  wire [VQ_W-1:0] vq_head;
+  wire vq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire vq_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  spk_rx_stream_fifo #(
+      .WIDTH(VQ_W),
+      .DEPTH(16)
+  ) u_verdict_queue (
+      .clk      (clk),
+      .rst      (rst),
+      .push     (ev),
+      .push_data(ev_vq),
+      .pop      (vq_pop),
+      .head     (vq_head),
+      .empty    (vq_empty),
+      .full     (vq_full)
+  );
+
+  // --------------------------------------------------------------------------
+  // Raw headers for the error log
+  // --------------------------------------------------------------------------
+  // One entry per end record, from the GCM input to the verdict, so the
+  // queue covers the side records and the verdict queue together.
+  wire hq_pop;
+  wire [128:0] hq_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire hq_empty;
+  wire hq_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  spk_rx_stream_fifo #(
+      .WIDTH(129),
+      .DEPTH(HQ_N)
+  ) u_header_queue (
+      .clk      (clk),
+      .rst      (rst),
+      .push     (hq_push),
+      .push_data(hq_hdr),
+      .pop      (hq_pop),
+      .head     (hq_head),
+      .empty    (hq_empty),
+      .full     (hq_full)
+  );
 
   // --------------------------------------------------------------------------
   // Tag queue

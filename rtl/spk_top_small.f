@@ -58,6 +58,7 @@ rtl/spk_rx_router_out.v
 rtl/spk_rx_router_queue.v
 rtl/spk_rx_stream.v
 rtl/spk_rx_stream_buf.v
+rtl/spk_rx_stream_busy.v
 rtl/spk_rx_stream_dec.v
 rtl/spk_rx_stream_early.v
 rtl/spk_rx_stream_fail.v

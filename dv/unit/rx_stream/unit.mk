@@ -7,6 +7,7 @@ RX_STREAM_SRC   := $(RX_STREAM_DIR)/tb_rx_stream.sv \
                    dv/checkers/spk_rx_stream_chk.sv \
                    $(RTL_DIR)/spk_rx_stream.v \
                    $(RTL_DIR)/spk_rx_stream_buf.v \
+                   $(RTL_DIR)/spk_rx_stream_busy.v \
                    $(RTL_DIR)/spk_rx_stream_fail.v \
                    $(RTL_DIR)/spk_rx_stream_in.v \
                    $(RTL_DIR)/spk_rx_stream_skid.v \
