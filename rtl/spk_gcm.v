@@ -513,16 +513,12 @@ module spk_gcm #(
   // --------------------------------------------------------------------------
   // GHASH and finishing
   // --------------------------------------------------------------------------
-  // Context c field order is {active, first, last, count[2:0], slot}.
-  wire [1:0] f1_active;
-  wire [1:0] f1_first;
-  wire [1:0] f1_last;
-  wire [5:0] f1_count;
-  wire [1:0] f0_load;
-  wire [2*8*128-1:0] f0_power;
-  reg [SLOT_W-1:0] fin_slot_reg[0:1];
-  wire [2*128-1:0] fin_length;
-  wire [2*128-1:0] fin_ej0;
+  wire [2*SLOT_W-1:0] fin_slot;
+  wire [   2*128-1:0] fin_length;
+  wire [   2*128-1:0] fin_ej0;
+  wire [         1:0] tag_valid;
+  wire [   2*128-1:0] tag_pair;
+  wire [   2*128-1:0] tag_key_pair;
 
   // length block: be64(AAD bits, discard in bit 63) || be64(text bits)
   function [127:0] length_block;
@@ -544,68 +540,39 @@ module spk_gcm #(
 
   genvar ctx_index;
   generate
-    for (ctx_index = 0; ctx_index < 2; ctx_index = ctx_index + 1) begin : g_ctx
-      wire [CTX_W-1:0] field = f1_ctx[CTX_W*ctx_index+:CTX_W];
-      wire [CTX_W-1:0] next_field = f0_ctx[CTX_W*ctx_index+:CTX_W];
-
-      assign f1_active[ctx_index] = field[CTX_W-1];
-      assign f1_first[ctx_index] = field[CTX_W-2];
-      assign f1_last[ctx_index] = field[CTX_W-3];
-      assign f1_count[3*ctx_index+:3] = field[SLOT_W+:3];
-      assign f0_load[ctx_index] = next_field[CTX_W-1] && next_field[CTX_W-2];
-      wire [CTX_W-1:0] early_field = early_ctx[CTX_W*ctx_index+:CTX_W];
-
-      // H powers of the TLPs of this parity, read the cycle before the load
-      spk_ram_1r1w #(
-          .WIDTH(8 * 128),
-          .DEPTH(SLOT_N / 2)
-      ) u_power_ram (
-          .clk    (clk),
-          .wr_en  (power_load && power_slot[0] == ctx_index),
-          .wr_addr(power_slot[SLOT_W-1:1]),
-          .wr_data(ks_h_rd_data),
-          .rd_en  (early_field[CTX_W-1] && early_field[CTX_W-2]),
-          .rd_addr(early_field[SLOT_W-1:1]),
-          .rd_data(f0_power[8*128*ctx_index+:8*128])
-      );
-
-      always @(posedge clk) begin
-        if (f1_last[ctx_index]) fin_slot_reg[ctx_index] <= field[SLOT_W-1:0];
-      end
+    for (ctx_index = 0; ctx_index < 2; ctx_index = ctx_index + 1) begin : g_fin
+      wire [SLOT_W-1:0] fin_index = fin_slot[SLOT_W*ctx_index+:SLOT_W];
 
       assign fin_length[128*ctx_index+:128] = length_block(
-          slot_aad_reg[fin_slot_reg[ctx_index]],
-          slot_text_reg[fin_slot_reg[ctx_index]],
-          slot_discard_reg[fin_slot_reg[ctx_index]]
+          slot_aad_reg[fin_index], slot_text_reg[fin_index], slot_discard_reg[fin_index]
       );
-      assign fin_ej0[128*ctx_index+:128] = slot_ej0_reg[fin_slot_reg[ctx_index]];
+      assign fin_ej0[128*ctx_index+:128] = slot_ej0_reg[fin_index];
     end
   endgenerate
 
-  wire [      1:0] tag_valid;
-  wire [2*128-1:0] tag_pair;
-  wire [2*128-1:0] tag_key_pair;
-
-  spk_gcm_ghash #(
-      .LANES(LANES)
-  ) u_ghash (
-      .clk         (clk),
-      .rst         (rst),
-      .s_block     (hash_block),
-      .s_lane_valid(f1_lane_valid),
-      .s_lane_ctx  (f1_lane_ctx),
-      .s_lane_exp  (f1_lane_exp),
-      .s_ctx_active(f1_active),
-      .s_ctx_count (f1_count),
-      .s_ctx_first (f1_first),
-      .s_ctx_last  (f1_last),
-      .s_power_load(f0_load),
-      .s_power_data(f0_power),
-      .s_fin_length(fin_length),
-      .s_fin_ej0   (fin_ej0),
-      .m_tag_valid (tag_valid),
-      .m_tag       (tag_pair),
-      .m_tag_h     (tag_key_pair)
+  spk_gcm_hash #(
+      .LANES (LANES),
+      .SLOT_N(SLOT_N),
+      .SLOT_W(SLOT_W)
+  ) u_hash (
+      .clk          (clk),
+      .rst          (rst),
+      .f1_ctx       (f1_ctx),
+      .f0_ctx       (f0_ctx),
+      .early_ctx    (early_ctx),
+      .f1_lane_valid(f1_lane_valid),
+      .f1_lane_ctx  (f1_lane_ctx),
+      .f1_lane_exp  (f1_lane_exp),
+      .hash_block   (hash_block),
+      .power_load   (power_load),
+      .power_slot   (power_slot),
+      .ks_h_rd_data (ks_h_rd_data),
+      .fin_slot     (fin_slot),
+      .fin_length   (fin_length),
+      .fin_ej0      (fin_ej0),
+      .tag_valid    (tag_valid),
+      .tag_pair     (tag_pair),
+      .tag_key_pair (tag_key_pair)
   );
 
   // --------------------------------------------------------------------------

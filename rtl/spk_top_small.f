@@ -22,6 +22,7 @@ rtl/spk_gcm.v
 rtl/spk_gcm_align.v
 rtl/spk_gcm_beat.v
 rtl/spk_gcm_ghash.v
+rtl/spk_gcm_hash.v
 rtl/spk_gcm_input.v
 rtl/spk_gcm_issue.v
 rtl/spk_gcm_key_read.v

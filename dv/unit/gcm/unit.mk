@@ -8,7 +8,7 @@ GCM_LEAF_RTL := $(addprefix $(RTL_DIR)/,spk_aes_sbox.v spk_aes_round.v spk_gf128
                   spk_gf128_reduce.v spk_gf128_mul.v)
 GCM_RTL   := $(GCM_LEAF_RTL) $(addprefix $(RTL_DIR)/,spk_gcm_keystream.v spk_gcm_ghash.v \
                spk_gcm_align.v spk_gcm_issue.v spk_gcm_sched.v spk_gcm_input.v spk_gcm_key_read.v spk_gcm_beat.v \
-               spk_gcm_tag_queue.v spk_gcm.v \
+               spk_gcm_tag_queue.v spk_gcm_hash.v spk_gcm.v \
                spk_ram_1r1w.v)
 GCM_SRC   := $(GCM_RTL) dv/checkers/spk_gcm_chk.sv $(GCM_DIR)/tb_gcm.sv
 GCM_MODEL := $(GCM_DIR)/gcm_model.py

@@ -74,7 +74,7 @@ UNIT_TESTS += test-rx_stream
 # large build only. It depends on the GCM sources and builds in about 90 s.
 RX_STREAM_GCM_RTL := $(addprefix $(RTL_DIR)/,spk_aes_sbox.v spk_aes_round.v \
                        spk_gf128_mul_part.v spk_gf128_reduce.v spk_gf128_mul.v \
-                       spk_gcm_keystream.v spk_gcm_ghash.v spk_gcm_align.v spk_gcm.v)
+                       spk_gcm_keystream.v spk_gcm_ghash.v spk_gcm_hash.v spk_gcm_align.v spk_gcm.v)
 
 .PHONY: test-rx_stream-gcm
 test-rx_stream-gcm:
