@@ -251,15 +251,24 @@ module tb_rx_stream;
     for (int k = 0; k < 8; k++) ks_h_rd_data[128*k+:128] <= powers[ks_h_rd_key][k];
   end
 
+  // The errors case names a stream beyond the build, whose key index is past
+  // the key store. Its line is read and dropped, because a write at that
+  // index would land on key 0.
   task automatic load_keys();
     int fd, n, index;
+    logic [127:0] round_key[15];
+    logic [127:0] power[8];
     fd = $fopen({case_dir, "/keys.txt"}, "r");
     if (fd == 0) $fatal(1, "missing %s/keys.txt", case_dir);
     while ($fscanf(
         fd, "%d", index
     ) == 1) begin
-      for (int k = 0; k < 15; k++) n = $fscanf(fd, "%h", round_keys[index][k]);
-      for (int k = 0; k < 8; k++) n = $fscanf(fd, "%h", powers[index][k]);
+      for (int k = 0; k < 15; k++) n = $fscanf(fd, "%h", round_key[k]);
+      for (int k = 0; k < 8; k++) n = $fscanf(fd, "%h", power[k]);
+      if (index < KEY_N) begin
+        round_keys[index] = round_key;
+        powers[index] = power;
+      end
     end
     $fclose(fd);
   endtask

@@ -276,10 +276,6 @@ Missed targets:
   and over 6 GB to compile, and test-top-perf-posted then runs for about 25
   minutes, so the chain alone is over 40 minutes. Splitting the test
   dispatch of the testbench into several processes is the next step.
-- test-rx_stream-gcm, a target of the receive stream engine's unit tests
-  that `make test` does not run, fails its errors case with 161 failures.
-  It fails the same way on the RTL before this release's changes, and its
-  cause has not been looked into.
 - Cover point `c_rx_two_starts_cpl_np` is waived in
   `dv/coverage/cover_waivers.txt`. Its only test, top-rx-mixed, now passes,
   but no coverage run of this release has shown the point hit.
