@@ -27,7 +27,7 @@ cover: smtbmc bitwuzla
 [script]
 # The verdict queue keeps its records in a RAM and the property depends on
 # them, so the RAM is the array model and never the free-data one.
-read_slang -D SPK_PROOF -I rtl --top spk_prove_tag_fail spk_prove_tag_fail.sv spk_gcm_free.sv rtl/spk_rx_stream.v rtl/spk_rx_stream_buf.v rtl/spk_rx_stream_busy.v rtl/spk_rx_stream_dec.v rtl/spk_rx_stream_early.v rtl/spk_rx_stream_fail.v rtl/spk_rx_stream_fifo.v rtl/spk_rx_stream_fifo2.v rtl/spk_rx_stream_cvq.v rtl/spk_rx_stream_in.v rtl/spk_rx_stream_lookup.v rtl/spk_rx_stream_out.v rtl/spk_rx_stream_rec.v rtl/spk_rx_stream_side.v rtl/spk_rx_stream_skid.v rtl/spk_rx_stream_verdict.v rtl/spk_ram_1r1w.v
+read_slang -D SPK_PROOF -I rtl --top spk_prove_tag_fail spk_prove_tag_fail.sv spk_gcm_free.sv rtl/spk_rx_stream.v rtl/spk_rx_stream_buf.v rtl/spk_rx_stream_busy.v rtl/spk_rx_stream_dec.v rtl/spk_rx_stream_early.v rtl/spk_rx_stream_fail.v rtl/spk_rx_stream_fifo.v rtl/spk_rx_stream_fifo2.v rtl/spk_rx_stream_cvq.v rtl/spk_rx_stream_in.v rtl/spk_rx_stream_lookup.v rtl/spk_rx_stream_mask.v rtl/spk_rx_stream_out.v rtl/spk_rx_stream_rec.v rtl/spk_rx_stream_side.v rtl/spk_rx_stream_skid.v rtl/spk_rx_stream_verdict.v rtl/spk_ram_1r1w.v
 prep -top spk_prove_tag_fail
 bmc: setundef -undriven -anyseq
 cover: setundef -undriven -anyseq
@@ -54,6 +54,7 @@ rtl/spk_rx_stream_fifo2.v rtl/spk_rx_stream_fifo2.v
 rtl/spk_rx_stream_cvq.v rtl/spk_rx_stream_cvq.v
 rtl/spk_rx_stream_in.v rtl/spk_rx_stream_in.v
 rtl/spk_rx_stream_lookup.v rtl/spk_rx_stream_lookup.v
+rtl/spk_rx_stream_mask.v rtl/spk_rx_stream_mask.v
 rtl/spk_rx_stream_out.v rtl/spk_rx_stream_out.v
 rtl/spk_rx_stream_rec.v rtl/spk_rx_stream_rec.v
 rtl/spk_rx_stream_side.v rtl/spk_rx_stream_side.v

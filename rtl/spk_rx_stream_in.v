@@ -104,7 +104,6 @@ module spk_rx_stream_in #(
   localparam SEG_DW = `SPK_SEG_DW;
   localparam BYTES = DATA_W / 8;
   localparam SEG1_AT = SEG_DW % DW_N;
-  localparam [LANE_W-1:0] BEAT_LANES = DW_N[LANE_W-1:0];
   localparam [LDW-1:0] SEG1_FIRST = SEG1_AT[LDW-1:0];
   localparam [LDW-1:0] AAD_LANE0 = 2;
   localparam [LDW-1:0] AAD_LANE1 = SEG1_FIRST + AAD_LANE0;
@@ -118,18 +117,6 @@ module spk_rx_stream_in #(
   localparam R_ROW = R_KEY + KEY_W;
   localparam R_T = R_ROW + ROW_W;
   localparam R_BADF = R_T + LDW;
-
-  // --------------------------------------------------------------------------
-  // Lane mask
-  // --------------------------------------------------------------------------
-  // lanes from up to, not including, to
-  function [DW_N-1:0] lane_run;
-    input [LANE_W-1:0] from;
-    input [LANE_W-1:0] to;
-    begin
-      lane_run = ({DW_N{1'b1}} << from) & ~({DW_N{1'b1}} << to);
-    end
-  endfunction
 
   // --------------------------------------------------------------------------
   // Input skid register
@@ -510,24 +497,24 @@ module spk_rx_stream_in #(
   // --------------------------------------------------------------------------
   // GCM drive
   // --------------------------------------------------------------------------
-  // pad beats carry zero text up to the length in the message's header
-  wire [LANE_W-1:0] pad_lanes = pad_last ? pad_rem_reg[LANE_W-1:0] : BEAT_LANES;
-  wire [DW_N-1:0] pad_text = lane_run({LANE_W{1'b0}}, pad_lanes);
-  wire [DW_N-1:0] phase_aad = (ph_c0 ? s1_aad_reg[0] : {DW_N{1'b0}}) |
-      (ph_c1 ? s1_aad_reg[1] : {DW_N{1'b0}});
-  wire [DW_N-1:0] phase_text = (ph_c0 ? s1_text_reg[0] : {DW_N{1'b0}}) |
-      (ph_c1 ? s1_text_reg[1] : {DW_N{1'b0}});
-  wire [DW_N-1:0] beat_aad = pad_reg ? {DW_N{1'b0}} : phase_aad;
-  wire [DW_N-1:0] beat_text = pad_reg ? pad_text : phase_text;
   wire [BYTES-1:0] aad_mask;
   wire [BYTES-1:0] text_mask;
 
-  generate
-    for (g = 0; g < DW_N; g = g + 1) begin : g_mask
-      assign aad_mask[4*g+:4]  = {4{beat_aad[g]}};
-      assign text_mask[4*g+:4] = {4{beat_text[g]}};
-    end
-  endgenerate
+  spk_rx_stream_mask #(
+      .DATA_W(DATA_W)
+  ) u_mask (
+      .ph_c0    (ph_c0),
+      .ph_c1    (ph_c1),
+      .aad0     (s1_aad_reg[0]),
+      .aad1     (s1_aad_reg[1]),
+      .text0    (s1_text_reg[0]),
+      .text1    (s1_text_reg[1]),
+      .pad      (pad_reg),
+      .pad_last (pad_last),
+      .pad_rem  (pad_rem_reg[LANE_W-1:0]),
+      .aad_mask (aad_mask),
+      .text_mask(text_mask)
+  );
 
   assign gcm_msg_decrypt = 1'b1;
   assign gcm_msg_late_discard = 1'b0;

@@ -67,6 +67,7 @@ rtl/spk_rx_stream_fifo.v
 rtl/spk_rx_stream_fifo2.v
 rtl/spk_rx_stream_in.v
 rtl/spk_rx_stream_lookup.v
+rtl/spk_rx_stream_mask.v
 rtl/spk_rx_stream_out.v
 rtl/spk_rx_stream_rec.v
 rtl/spk_rx_stream_side.v

@@ -16,6 +16,7 @@ RX_STREAM_SRC   := $(RX_STREAM_DIR)/tb_rx_stream.sv \
                    $(RTL_DIR)/spk_rx_stream_rec.v \
                    $(RTL_DIR)/spk_rx_stream_side.v \
                    $(RTL_DIR)/spk_rx_stream_lookup.v \
+                   $(RTL_DIR)/spk_rx_stream_mask.v \
                    $(RTL_DIR)/spk_rx_stream_out.v \
                    $(RTL_DIR)/spk_rx_stream_verdict.v \
                    $(RTL_DIR)/spk_rx_stream_fifo.v \

@@ -316,8 +316,7 @@ Weaknesses found by tests, probes or reading the design:
   byte reaching AXI are bounded (depths 18 and 12).
 - A failing run writes no coverage file, so its coverage is not counted.
 - `spk_top.v` is long because it is wiring, and so is most of
-  `spk_rx_stream.v`. `spk_gcm.v` and `spk_rx_stream_in.v` hold just over
-  600 lines.
+  `spk_rx_stream.v`. `spk_gcm.v` holds just over 600 lines.
 - Extra seeds of the top-level random tests ran once outside continuous
   integration on this release's RTL before the configuration queue change,
   22 runs in all: seeds 5001 to 5006 of top-random and top-random-small,
