@@ -21,6 +21,7 @@ rtl/spk_gcm.v
 rtl/spk_gcm_align.v
 rtl/spk_gcm_beat.v
 rtl/spk_gcm_ghash.v
+rtl/spk_gcm_hash.v
 rtl/spk_gcm_input.v
 rtl/spk_gcm_issue.v
 rtl/spk_gcm_key_read.v
@@ -40,6 +41,8 @@ rtl/spk_mmio_read.v
 rtl/spk_mmio_write.v
 rtl/spk_msix_err.v
 rtl/spk_msix_err_aer.v
+rtl/spk_msix_err_cpl.v
+rtl/spk_msix_err_entry.v
 rtl/spk_msix_err_post.v
 rtl/spk_msix_err_rr.v
 rtl/spk_msix_err_table.v
@@ -55,6 +58,7 @@ rtl/spk_rx_router_out.v
 rtl/spk_rx_router_queue.v
 rtl/spk_rx_stream.v
 rtl/spk_rx_stream_buf.v
+rtl/spk_rx_stream_busy.v
 rtl/spk_rx_stream_dec.v
 rtl/spk_rx_stream_early.v
 rtl/spk_rx_stream_fail.v
@@ -63,10 +67,12 @@ rtl/spk_rx_stream_fifo.v
 rtl/spk_rx_stream_fifo2.v
 rtl/spk_rx_stream_in.v
 rtl/spk_rx_stream_lookup.v
+rtl/spk_rx_stream_mask.v
 rtl/spk_rx_stream_out.v
 rtl/spk_rx_stream_rec.v
 rtl/spk_rx_stream_side.v
 rtl/spk_rx_stream_skid.v
+rtl/spk_rx_stream_verdict.v
 rtl/spk_tdi.v
 rtl/spk_tdi_cmd.v
 rtl/spk_tdi_func.v

@@ -7,6 +7,7 @@ RX_STREAM_SRC   := $(RX_STREAM_DIR)/tb_rx_stream.sv \
                    dv/checkers/spk_rx_stream_chk.sv \
                    $(RTL_DIR)/spk_rx_stream.v \
                    $(RTL_DIR)/spk_rx_stream_buf.v \
+                   $(RTL_DIR)/spk_rx_stream_busy.v \
                    $(RTL_DIR)/spk_rx_stream_fail.v \
                    $(RTL_DIR)/spk_rx_stream_in.v \
                    $(RTL_DIR)/spk_rx_stream_skid.v \
@@ -15,7 +16,9 @@ RX_STREAM_SRC   := $(RX_STREAM_DIR)/tb_rx_stream.sv \
                    $(RTL_DIR)/spk_rx_stream_rec.v \
                    $(RTL_DIR)/spk_rx_stream_side.v \
                    $(RTL_DIR)/spk_rx_stream_lookup.v \
+                   $(RTL_DIR)/spk_rx_stream_mask.v \
                    $(RTL_DIR)/spk_rx_stream_out.v \
+                   $(RTL_DIR)/spk_rx_stream_verdict.v \
                    $(RTL_DIR)/spk_rx_stream_fifo.v \
                    $(RTL_DIR)/spk_rx_stream_fifo2.v \
                    $(RTL_DIR)/spk_rx_stream_cvq.v \
@@ -93,7 +96,7 @@ UNIT_TESTS += test-rx_stream
 # large build only. It depends on the GCM sources and builds in about 90 s.
 RX_STREAM_GCM_RTL := $(addprefix $(RTL_DIR)/,spk_aes_sbox.v spk_aes_round.v \
                        spk_gf128_mul_part.v spk_gf128_reduce.v spk_gf128_mul.v \
-                       spk_gcm_keystream.v spk_gcm_ghash.v spk_gcm_align.v spk_gcm.v)
+                       spk_gcm_keystream.v spk_gcm_ghash.v spk_gcm_hash.v spk_gcm_align.v spk_gcm.v)
 
 .PHONY: test-rx_stream-gcm
 test-rx_stream-gcm:

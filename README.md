@@ -276,10 +276,6 @@ Missed targets:
   and over 6 GB to compile, and test-top-perf-posted then runs for about 25
   minutes, so the chain alone is over 40 minutes. Splitting the test
   dispatch of the testbench into several processes is the next step.
-- test-rx_stream-gcm, a target of the receive stream engine's unit tests
-  that `make test` does not run, fails its errors case with 161 failures.
-  It fails the same way on the RTL before this release's changes, and its
-  cause has not been looked into.
 - Cover point `c_rx_two_starts_cpl_np` is waived in
   `dv/coverage/cover_waivers.txt`. Its only test, top-rx-mixed, now passes,
   but no coverage run of this release has shown the point hit.
@@ -326,9 +322,8 @@ Weaknesses found by tests, probes or reading the design:
 - The proofs of no unencrypted TLP of a bound function and of no failed
   byte reaching AXI are bounded (depths 18 and 12).
 - A failing run writes no coverage file, so its coverage is not counted.
-- `spk_top.v` is long because it is wiring. `spk_msix_err_table.v` and
-  `spk_rx_stream_out.v` hold over 700 lines, and `spk_gcm.v`,
-  `spk_rx_stream.v` and `spk_rx_stream_in.v` just over 600.
+- `spk_top.v` is long because it is wiring, and so is most of
+  `spk_rx_stream.v`. `spk_gcm.v` holds just over 600 lines.
 - Extra seeds of the top-level random tests ran once outside continuous
   integration on this release's RTL before the configuration queue change,
   22 runs in all: seeds 5001 to 5006 of top-random and top-random-small,
