@@ -698,17 +698,185 @@ module tb;
   `include "spk_tb_tests_random.svh"
   `include "spk_tb_tests_cover.svh"
 
+  // --------------------------------------------------------------------------
+  // Test sequence
+  // --------------------------------------------------------------------------
+  // Verilator inlines every task call and makes each process one C++
+  // function, so the tests run in groups of a process each, and every test is
+  // called from one place. A single process for all of them compiled to one
+  // function of 60 MB.
+  localparam int GROUP_NONE = 0;
+  localparam int GROUP_BASIC = 1;
+  localparam int GROUP_RESET = 2;
+  localparam int GROUP_PERF = 3;
+  localparam int GROUP_MSIX = 4;
+  localparam int GROUP_AER = 5;
+  localparam int GROUP_KEYS = 6;
+  localparam int GROUP_RANDOM = 7;
+  localparam int GROUP_LOCK = 8;
+  localparam int GROUP_FENCE = 9;
+  localparam int GROUP_TEARDOWN = 10;
+  localparam int GROUP_RX = 11;
+  localparam int GROUP_COVER = 12;
+
+  int test_group = GROUP_NONE;
+  bit test_done = 0;
+
+  function automatic int group_of(input string name);
+    if (is_rx_test(name)) return GROUP_RX;
+    if (cover_test(name)) return GROUP_COVER;
+    case (name)
+      "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
+          "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
+        return GROUP_BASIC;
+      "top-reset", "top-link-reset", "top-credits", "top-special", "top-counter-max",
+          "top-review":
+        return GROUP_RESET;
+      "top-perf-posted", "top-perf-cpl", "top-perf-mixed", "top-perf-events": return GROUP_PERF;
+      "top-msix", "top-msix-small", "top-msix-burst": return GROUP_MSIX;
+      "top-aer", "top-aer-timeout", "top-doe", "top-doe-small": return GROUP_AER;
+      "top-key-reload", "top-key-zeroize", "top-keyset-hold", "top-rx-key-race",
+          "top-rx-key-race-small":
+        return GROUP_KEYS;
+      "top-random", "top-random-2", "top-random-small": return GROUP_RANDOM;
+      "top-keyset-beat", "top-lock-beat", "top-tag-fail", "top-counter-queue",
+          "top-flr-reassign", "top-fence-write", "top-lock-wait":
+        return GROUP_LOCK;
+      "top-fence-error", "top-fence-flr", "top-fence-stop", "top-fence-flr-error",
+          "top-fence-pf-reset", "top-fence-vf-disable":
+        return GROUP_FENCE;
+      default: return GROUP_TEARDOWN;
+    endcase
+  endfunction
+
   initial begin
     void'(spk_py($sformatf("0 init %s %0d", BUILD, seed)));
     wait_cycles(2);
     apply_reset();
     wait_zeroize();
-    if (is_rx_test(test_name)) run_test_rx(test_name);
-    else if (cover_test(test_name)) run_test_cover(test_name);
-    else run_test(test_name);
+    test_group = group_of(test_name);
+    wait (test_done);
     wait_idle();
     check_credits_back();
     finish_test();
+  end
+
+  initial begin
+    wait (test_group == GROUP_BASIC);
+    case (test_name)
+      "top-enum", "top-enum-sim": test_enum();
+      "top-mmio-clear", "top-mmio-small": test_mmio_clear();
+      "top-dma-clear": test_dma_clear();
+      "top-stream", "top-stream-small", "top-stream-sim": test_stream();
+      "top-lock-drain": test_lock_drain();
+      "top-forge": test_forge();
+    endcase
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_RESET);
+    case (test_name)
+      "top-reset": test_reset();
+      "top-link-reset": test_link_reset();
+      "top-credits": test_credits();
+      "top-special": test_special();
+      "top-counter-max": test_counter_max();
+      "top-review": test_review();
+    endcase
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_PERF);
+    run_perf(test_name);
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_MSIX);
+    case (test_name)
+      "top-msix", "top-msix-small": test_msix();
+      "top-msix-burst": test_msix_burst();
+    endcase
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_AER);
+    case (test_name)
+      "top-aer": test_aer();
+      "top-aer-timeout": test_aer_timeout();
+      "top-doe", "top-doe-small": test_doe();
+    endcase
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_KEYS);
+    case (test_name)
+      "top-key-reload": test_key_reload();
+      "top-key-zeroize": test_key_zeroize();
+      "top-keyset-hold": test_keyset_hold();
+      "top-rx-key-race", "top-rx-key-race-small": test_rx_key_race();
+    endcase
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_RANDOM);
+    test_random();
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_LOCK);
+    case (test_name)
+      "top-keyset-beat": test_keyset_beat();
+      "top-lock-beat": test_lock_beat();
+      "top-tag-fail": test_tag_fail();
+      "top-counter-queue": test_counter_queue();
+      "top-flr-reassign": test_flr_reassign();
+      "top-fence-write": test_fence_write();
+      "top-lock-wait": test_lock_wait();
+    endcase
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_FENCE);
+    case (test_name)
+      "top-fence-error", "top-fence-flr", "top-fence-stop":
+        test_fence_event(test_name.substr(10, test_name.len() - 1));
+      "top-fence-flr-error": test_fence_flr_error();
+      "top-fence-pf-reset", "top-fence-vf-disable":
+        test_fence_pf_reset(test_name == "top-fence-pf-reset");
+    endcase
+    test_done = 1;
+  end
+
+  // The other fence tests, and any name that no group takes
+  initial begin
+    wait (test_group == GROUP_TEARDOWN);
+    case (test_name)
+      "top-fence-tag-fail": test_fence_tag_fail();
+      "top-fence-teardown": test_fence_teardown();
+      "top-link-reset-axi": test_link_reset_axi();
+      default: check(0, $sformatf("unknown test %s", test_name));
+    endcase
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_RX);
+    run_test_rx(test_name);
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_COVER);
+    run_test_cover(test_name);
+    test_done = 1;
   end
 
 endmodule
