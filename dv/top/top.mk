@@ -26,9 +26,9 @@ TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv
 PY_CFLAGS  := $(shell python3-config --includes)
 PY_LDFLAGS := $(shell python3-config --embed --ldflags)
 
-# The optimisation levels are set per file in spk_tb_opt.mk, which the C++
-# build reads after Verilator's own makefile. Each generated file is compiled
-# on its own, so that the two build jobs share the large ones.
+# The optimisation levels are set in spk_tb_opt.mk, which the C++ build reads
+# after Verilator's own makefile. Each generated file is compiled on its own,
+# so that the build jobs share the large ones.
 TOP_VFLAGS := --binary --timing --assert -j $(SIM_JOBS) --output-groups 0 \
               --x-initial unique --x-assign unique \
               -Wno-fatal -Wno-lint -Wno-style -Wno-WIDTH -Wno-UNOPTFLAT --top-module tb \
