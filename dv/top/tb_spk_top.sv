@@ -701,11 +701,11 @@ module tb;
   // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
-  // Verilator inlines every task call and makes each process one C++
-  // function, so the tests run in groups of a process each, and every test is
-  // called from one place. A single process for all of them compiled to one
-  // function of 60 MB.
-  localparam int GROUP_NONE = 0;
+  // Every task call is inlined, so a process that held every test compiled
+  // to one C++ function of 60 MB. Each group of tests is called from a
+  // single-branch fork, which becomes a separate function, and every test is
+  // called from one place. A fork that is joined at once runs in the same
+  // order as inline code, so the tests draw the same random numbers.
   localparam int GROUP_BASIC = 1;
   localparam int GROUP_RESET = 2;
   localparam int GROUP_PERF = 3;
@@ -718,9 +718,6 @@ module tb;
   localparam int GROUP_TEARDOWN = 10;
   localparam int GROUP_RX = 11;
   localparam int GROUP_COVER = 12;
-
-  int test_group = GROUP_NONE;
-  bit test_done = 0;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
@@ -754,129 +751,107 @@ module tb;
     wait_cycles(2);
     apply_reset();
     wait_zeroize();
-    test_group = group_of(test_name);
-    wait (test_done);
+
+    case (group_of(test_name))
+      GROUP_BASIC:
+        fork
+          case (test_name)
+            "top-enum", "top-enum-sim": test_enum();
+            "top-mmio-clear", "top-mmio-small": test_mmio_clear();
+            "top-dma-clear": test_dma_clear();
+            "top-stream", "top-stream-small", "top-stream-sim": test_stream();
+            "top-lock-drain": test_lock_drain();
+            "top-forge": test_forge();
+          endcase
+        join
+      GROUP_RESET:
+        fork
+          case (test_name)
+            "top-reset": test_reset();
+            "top-link-reset": test_link_reset();
+            "top-credits": test_credits();
+            "top-special": test_special();
+            "top-counter-max": test_counter_max();
+            "top-review": test_review();
+          endcase
+        join
+      GROUP_PERF:
+        fork
+          run_perf(test_name);
+        join
+      GROUP_MSIX:
+        fork
+          case (test_name)
+            "top-msix", "top-msix-small": test_msix();
+            "top-msix-burst": test_msix_burst();
+          endcase
+        join
+      GROUP_AER:
+        fork
+          case (test_name)
+            "top-aer": test_aer();
+            "top-aer-timeout": test_aer_timeout();
+            "top-doe", "top-doe-small": test_doe();
+          endcase
+        join
+      GROUP_KEYS:
+        fork
+          case (test_name)
+            "top-key-reload": test_key_reload();
+            "top-key-zeroize": test_key_zeroize();
+            "top-keyset-hold": test_keyset_hold();
+            "top-rx-key-race", "top-rx-key-race-small": test_rx_key_race();
+          endcase
+        join
+      GROUP_RANDOM:
+        fork
+          test_random();
+        join
+      GROUP_LOCK:
+        fork
+          case (test_name)
+            "top-keyset-beat": test_keyset_beat();
+            "top-lock-beat": test_lock_beat();
+            "top-tag-fail": test_tag_fail();
+            "top-counter-queue": test_counter_queue();
+            "top-flr-reassign": test_flr_reassign();
+            "top-fence-write": test_fence_write();
+            "top-lock-wait": test_lock_wait();
+          endcase
+        join
+      GROUP_FENCE:
+        fork
+          case (test_name)
+            "top-fence-error", "top-fence-flr", "top-fence-stop":
+              test_fence_event(test_name.substr(10, test_name.len() - 1));
+            "top-fence-flr-error": test_fence_flr_error();
+            "top-fence-pf-reset", "top-fence-vf-disable":
+              test_fence_pf_reset(test_name == "top-fence-pf-reset");
+          endcase
+        join
+      GROUP_RX:
+        fork
+          run_test_rx(test_name);
+        join
+      GROUP_COVER:
+        fork
+          run_test_cover(test_name);
+        join
+      // The other fence tests, and any name that no group takes
+      default:
+        fork
+          case (test_name)
+            "top-fence-tag-fail": test_fence_tag_fail();
+            "top-fence-teardown": test_fence_teardown();
+            "top-link-reset-axi": test_link_reset_axi();
+            default: check(0, $sformatf("unknown test %s", test_name));
+          endcase
+        join
+    endcase
+
     wait_idle();
     check_credits_back();
     finish_test();
-  end
-
-  initial begin
-    wait (test_group == GROUP_BASIC);
-    case (test_name)
-      "top-enum", "top-enum-sim": test_enum();
-      "top-mmio-clear", "top-mmio-small": test_mmio_clear();
-      "top-dma-clear": test_dma_clear();
-      "top-stream", "top-stream-small", "top-stream-sim": test_stream();
-      "top-lock-drain": test_lock_drain();
-      "top-forge": test_forge();
-    endcase
-    test_done = 1;
-  end
-
-  initial begin
-    wait (test_group == GROUP_RESET);
-    case (test_name)
-      "top-reset": test_reset();
-      "top-link-reset": test_link_reset();
-      "top-credits": test_credits();
-      "top-special": test_special();
-      "top-counter-max": test_counter_max();
-      "top-review": test_review();
-    endcase
-    test_done = 1;
-  end
-
-  initial begin
-    wait (test_group == GROUP_PERF);
-    run_perf(test_name);
-    test_done = 1;
-  end
-
-  initial begin
-    wait (test_group == GROUP_MSIX);
-    case (test_name)
-      "top-msix", "top-msix-small": test_msix();
-      "top-msix-burst": test_msix_burst();
-    endcase
-    test_done = 1;
-  end
-
-  initial begin
-    wait (test_group == GROUP_AER);
-    case (test_name)
-      "top-aer": test_aer();
-      "top-aer-timeout": test_aer_timeout();
-      "top-doe", "top-doe-small": test_doe();
-    endcase
-    test_done = 1;
-  end
-
-  initial begin
-    wait (test_group == GROUP_KEYS);
-    case (test_name)
-      "top-key-reload": test_key_reload();
-      "top-key-zeroize": test_key_zeroize();
-      "top-keyset-hold": test_keyset_hold();
-      "top-rx-key-race", "top-rx-key-race-small": test_rx_key_race();
-    endcase
-    test_done = 1;
-  end
-
-  initial begin
-    wait (test_group == GROUP_RANDOM);
-    test_random();
-    test_done = 1;
-  end
-
-  initial begin
-    wait (test_group == GROUP_LOCK);
-    case (test_name)
-      "top-keyset-beat": test_keyset_beat();
-      "top-lock-beat": test_lock_beat();
-      "top-tag-fail": test_tag_fail();
-      "top-counter-queue": test_counter_queue();
-      "top-flr-reassign": test_flr_reassign();
-      "top-fence-write": test_fence_write();
-      "top-lock-wait": test_lock_wait();
-    endcase
-    test_done = 1;
-  end
-
-  initial begin
-    wait (test_group == GROUP_FENCE);
-    case (test_name)
-      "top-fence-error", "top-fence-flr", "top-fence-stop":
-        test_fence_event(test_name.substr(10, test_name.len() - 1));
-      "top-fence-flr-error": test_fence_flr_error();
-      "top-fence-pf-reset", "top-fence-vf-disable":
-        test_fence_pf_reset(test_name == "top-fence-pf-reset");
-    endcase
-    test_done = 1;
-  end
-
-  // The other fence tests, and any name that no group takes
-  initial begin
-    wait (test_group == GROUP_TEARDOWN);
-    case (test_name)
-      "top-fence-tag-fail": test_fence_tag_fail();
-      "top-fence-teardown": test_fence_teardown();
-      "top-link-reset-axi": test_link_reset_axi();
-      default: check(0, $sformatf("unknown test %s", test_name));
-    endcase
-    test_done = 1;
-  end
-
-  initial begin
-    wait (test_group == GROUP_RX);
-    run_test_rx(test_name);
-    test_done = 1;
-  end
-
-  initial begin
-    wait (test_group == GROUP_COVER);
-    run_test_cover(test_name);
-    test_done = 1;
   end
 
 endmodule
