@@ -703,21 +703,21 @@ module tb;
   // --------------------------------------------------------------------------
   // Every task call is inlined, so a process that held every test compiled
   // to one C++ function of 60 MB. Each group of tests is called from a
-  // single-branch fork, which becomes a separate function, and every test is
-  // called from one place. A fork that is joined at once runs in the same
-  // order as inline code, so the tests draw the same random numbers.
-  localparam int GROUP_BASIC = 1;
-  localparam int GROUP_RESET = 2;
-  localparam int GROUP_PERF = 3;
-  localparam int GROUP_MSIX = 4;
-  localparam int GROUP_AER = 5;
-  localparam int GROUP_KEYS = 6;
-  localparam int GROUP_RANDOM = 7;
-  localparam int GROUP_LOCK = 8;
-  localparam int GROUP_FENCE = 9;
+  // single-branch fork, which becomes a separate function. Verilator runs a
+  // fork that is joined at once in the same order as inline code, with the
+  // same random generator, so the tests see the same numbers as before.
+  localparam int GROUP_BASIC    = 1;
+  localparam int GROUP_RESET    = 2;
+  localparam int GROUP_PERF     = 3;
+  localparam int GROUP_MSIX     = 4;
+  localparam int GROUP_AER      = 5;
+  localparam int GROUP_KEYS     = 6;
+  localparam int GROUP_RANDOM   = 7;
+  localparam int GROUP_LOCK     = 8;
+  localparam int GROUP_FENCE    = 9;
   localparam int GROUP_TEARDOWN = 10;
-  localparam int GROUP_RX = 11;
-  localparam int GROUP_COVER = 12;
+  localparam int GROUP_RX       = 11;
+  localparam int GROUP_COVER    = 12;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
