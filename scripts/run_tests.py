@@ -79,7 +79,7 @@ def usable_cores():
 # Targets that need the shared simulators, and those that build their own
 SHARED_PREFIX = "test-top-"
 OWN_BUILD = ("test-top-model",)
-BUILD_MEMORY_GIB = 4
+BUILD_MEMORY_GIB = 5
 
 # Targets that need no shared simulator run at a lower priority, so that the
 # simulator builds, which every top-level test waits for, keep their cores
@@ -123,10 +123,10 @@ def main():
 
     # The simulators that many tests share are built first, side by side when
     # the machine has the memory for it. One top-level build with its two
-    # compile jobs takes up to 4 GB, so a small machine builds them one after
-    # the other. Tests that need none of them start at once and take the other
-    # workers meanwhile, and a test that needs one starts as soon as that one
-    # is built.
+    # compile jobs takes up to 5 GB with coverage, so a small machine builds
+    # them one after the other. Tests that need none of them start at once
+    # and take the other workers meanwhile, and a test that needs one starts
+    # as soon as that one is built.
     uses = dict(item.split("=", 1) for item in args.uses)
 
     def needs(target):
