@@ -644,31 +644,3 @@ task automatic test_review();
 
   wait_idle();
 endtask
-
-// ----------------------------------------------------------------------------
-// Test selection
-// ----------------------------------------------------------------------------
-task automatic run_test(input string name);
-  case (name)
-    "top-enum": test_enum();
-    "top-mmio-clear": test_mmio_clear();
-    "top-dma-clear": test_dma_clear();
-    "top-stream": test_stream();
-    "top-lock-drain": test_lock_drain();
-    "top-forge": test_forge();
-    "top-reset": test_reset();
-    "top-link-reset": test_link_reset();
-    "top-credits": test_credits();
-    "top-special": test_special();
-    "top-counter-max": test_counter_max();
-    "top-review": test_review();
-    "top-stream-small", "top-stream-sim": test_stream();
-    "top-enum-sim": test_enum();
-    "top-mmio-small": test_mmio_clear();
-    "top-perf-posted", "top-perf-cpl", "top-perf-mixed", "top-perf-events": run_perf(name);
-    "top-msix", "top-msix-small", "top-msix-burst", "top-aer", "top-aer-timeout", "top-doe",
-    "top-doe-small":
-      run_test_msix(name);
-    default: run_test_keys(name);
-  endcase
-endtask

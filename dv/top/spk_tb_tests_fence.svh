@@ -988,23 +988,3 @@ task automatic test_link_reset_burst();
   $display("link_reset burst: %0d of %0d rounds failed%s", fails, rounds,
            fails != 0 ? {":", failing} : "");
 endtask
-
-// ----------------------------------------------------------------------------
-// Test selection
-// ----------------------------------------------------------------------------
-task automatic run_test_fence(input string name);
-  case (name)
-    "top-fence-error": test_fence_event("error");
-    "top-fence-flr": test_fence_event("flr");
-    "top-fence-stop": test_fence_event("stop");
-    "top-fence-flr-error": test_fence_flr_error();
-    "top-fence-pf-reset": test_fence_pf_reset(1);
-    "top-fence-vf-disable": test_fence_pf_reset(0);
-    "top-fence-tag-fail": test_fence_tag_fail();
-    "top-fence-teardown": test_fence_teardown();
-    "top-link-reset-axi": test_link_reset_axi();
-    "top-link-reset-gcm", "top-link-reset-gcm-small": test_link_reset_gcm();
-    "top-link-reset-burst", "top-link-reset-burst-small": test_link_reset_burst();
-    default: check(0, $sformatf("unknown test %s", name));
-  endcase
-endtask

@@ -285,16 +285,3 @@ task automatic test_rx_key_race();
   check(invalid_rounds != 0 && valid_rounds != 0,
         "the writes never met the end of the load from both sides");
 endtask
-
-// ----------------------------------------------------------------------------
-// Test selection
-// ----------------------------------------------------------------------------
-task automatic run_test_keys(input string name);
-  case (name)
-    "top-key-reload": test_key_reload();
-    "top-key-zeroize": test_key_zeroize();
-    "top-keyset-hold": test_keyset_hold();
-    "top-rx-key-race", "top-rx-key-race-small": test_rx_key_race();
-    default: run_test_random(name);
-  endcase
-endtask

@@ -416,19 +416,3 @@ task automatic test_lock_wait();
   wait_idle();
   check_if_status(vf);
 endtask
-
-// ----------------------------------------------------------------------------
-// Test selection
-// ----------------------------------------------------------------------------
-task automatic run_test_lock(input string name);
-  case (name)
-    "top-keyset-beat": test_keyset_beat();
-    "top-lock-beat": test_lock_beat();
-    "top-tag-fail": test_tag_fail();
-    "top-counter-queue": test_counter_queue();
-    "top-flr-reassign": test_flr_reassign();
-    "top-fence-write": test_fence_write();
-    "top-lock-wait": test_lock_wait();
-    default: run_test_fence(name);
-  endcase
-endtask

@@ -578,17 +578,3 @@ task automatic test_doe();
   host("cfg_wr 0 0x18C 1 2");
   doe_exchange(16, 4);
 endtask
-
-// ----------------------------------------------------------------------------
-// Test selection
-// ----------------------------------------------------------------------------
-task automatic run_test_msix(input string name);
-  case (name)
-    "top-msix", "top-msix-small": test_msix();
-    "top-msix-burst": test_msix_burst();
-    "top-aer": test_aer();
-    "top-aer-timeout": test_aer_timeout();
-    "top-doe", "top-doe-small": test_doe();
-    default: check(0, $sformatf("unknown test %s", name));
-  endcase
-endtask

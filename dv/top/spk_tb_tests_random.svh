@@ -399,13 +399,3 @@ task automatic test_random();
   check(u_link.rx_sent + u_link.tx_received >= floor,
         $sformatf("only %0d TLPs in %0d epochs", u_link.rx_sent + u_link.tx_received, epoch));
 endtask
-
-// ----------------------------------------------------------------------------
-// Test selection
-// ----------------------------------------------------------------------------
-task automatic run_test_random(input string name);
-  case (name)
-    "top-random", "top-random-2", "top-random-small": test_random();
-    default: run_test_lock(name);
-  endcase
-endtask

@@ -718,6 +718,7 @@ module tb;
   localparam int GROUP_TEARDOWN = 10;
   localparam int GROUP_RX       = 11;
   localparam int GROUP_COVER    = 12;
+  localparam int GROUP_SWEEP    = 13;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
@@ -742,6 +743,9 @@ module tb;
       "top-fence-error", "top-fence-flr", "top-fence-stop", "top-fence-flr-error",
           "top-fence-pf-reset", "top-fence-vf-disable":
         return GROUP_FENCE;
+      "top-link-reset-gcm", "top-link-reset-gcm-small", "top-link-reset-burst",
+          "top-link-reset-burst-small":
+        return GROUP_SWEEP;
       default: return GROUP_TEARDOWN;
     endcase
   endfunction
@@ -827,6 +831,13 @@ module tb;
             "top-fence-flr-error": test_fence_flr_error();
             "top-fence-pf-reset", "top-fence-vf-disable":
               test_fence_pf_reset(test_name == "top-fence-pf-reset");
+          endcase
+        join
+      GROUP_SWEEP:
+        fork
+          case (test_name)
+            "top-link-reset-gcm", "top-link-reset-gcm-small": test_link_reset_gcm();
+            "top-link-reset-burst", "top-link-reset-burst-small": test_link_reset_burst();
           endcase
         join
       GROUP_RX:
