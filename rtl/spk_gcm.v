@@ -67,7 +67,13 @@ module spk_gcm #(
   localparam NB_W = 9;
   localparam KS_RING_N = 16;
   localparam HASH_RING_N = 16;
-  localparam HASH_LIMIT = 6;
+  // A beat is refused while more than HASH_LIMIT GHASH blocks wait after the
+  // schedule's take, so at most two blocks wait beside the next beat's own.
+  // A beat brings at most six at two lanes (a tail and a short TLP with AAD
+  // and text ends a byte apart), and the last TLP that ends in it is planned
+  // within the four-cycle tag gap. The limit stays above LANES, so a refused
+  // beat never leaves the GHASH short of blocks in the next cycle.
+  localparam [7:0] HASH_LIMIT = LANES[7:0] + 8'd2;
   localparam HASH_LEAD = (HASH_INPUT != 0) ? 2 : 0;
   localparam SCHED_N = 14 - HASH_LEAD;
 

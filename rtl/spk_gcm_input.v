@@ -8,7 +8,7 @@ module spk_gcm_input #(
     parameter CNT_W = 6,
     parameter BLK_W = 16,
     parameter NB_W = 9,
-    parameter HASH_LIMIT = 6
+    parameter [7:0] HASH_LIMIT = 6
 ) (
     input  wire                        clk,
     input  wire                        rst,

@@ -37,7 +37,8 @@ GCM_CUTS           := 40
 GCM_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(SIM_JOBS) --x-initial unique -I$(RTL_DIR) \
               -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1"
 
-.PHONY: test-gcm test-gcm-leaf test-gcm-large test-gcm-small test-gcm-rx_large test-gcm-rx_small
+.PHONY: test-gcm test-gcm-leaf test-gcm-large test-gcm-small test-gcm-rx_large test-gcm-rx_small \
+        test-gcm-rx_small-seed25
 UNIT_TESTS += test-gcm
 
 # Both builds, and both again with the input hashed as on the receive side,
@@ -46,7 +47,7 @@ UNIT_TESTS += test-gcm
 # and sends them again, which the GHASH ring must survive clean.
 test-gcm: test-gcm-leaf
 	$(MAKE) --no-print-directory -j$(SIM_JOBS) test-gcm-large test-gcm-small test-gcm-rx_large \
-	  test-gcm-rx_small
+	  test-gcm-rx_small test-gcm-rx_small-seed25
 
 $(GCM_BUILD)/leaf_aes.txt: $(GCM_DIR)/gen_leaf_vectors.py $(GCM_MODEL)
 	@mkdir -p $(GCM_BUILD)
@@ -74,3 +75,9 @@ $(GCM_BUILD)/%/Vtb_gcm: $(GCM_SRC) $(RTL_DIR)/spk_defs.vh
 test-gcm-large test-gcm-small test-gcm-rx_large test-gcm-rx_small: test-gcm-%: $(GCM_BUILD)/%/Vtb_gcm $(GCM_BUILD)/vectors_%.txt
 	$(GCM_BUILD)/$*/Vtb_gcm +verilator+rand+reset+2 +verilator+seed+$(GCM_SEED_$*) \
 	  +vectors=$(GCM_BUILD)/vectors_$*.txt +idle=10 +cuts=$(GCM_CUTS)
+
+# This seed once drew back-to-back short TLPs in the corner phase whose beats
+# brought more GHASH blocks than the schedule could plan within the tag gap.
+test-gcm-rx_small-seed25: $(GCM_BUILD)/rx_small/Vtb_gcm $(GCM_BUILD)/vectors_rx_small.txt
+	$(GCM_BUILD)/rx_small/Vtb_gcm +verilator+rand+reset+2 +verilator+seed+25 \
+	  +vectors=$(GCM_BUILD)/vectors_rx_small.txt +idle=10 +cuts=$(GCM_CUTS)
