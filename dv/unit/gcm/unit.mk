@@ -43,7 +43,8 @@ GCM_OPT    := OPT_SLOW=-O0 OPT_FAST=-O1
 gcm_compile = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(GCM_OPT) >> $(1)/build.log 2>&1 || \
   (cat $(1)/build.log; exit 1)
 
-.PHONY: test-gcm test-gcm-leaf test-gcm-large test-gcm-small test-gcm-rx_large test-gcm-rx_small
+.PHONY: test-gcm test-gcm-leaf test-gcm-large test-gcm-small test-gcm-rx_large test-gcm-rx_small \
+        test-gcm-rx_small-seed25
 UNIT_TESTS += test-gcm
 
 # Both builds, and both again with the input hashed as on the receive side,
@@ -52,7 +53,7 @@ UNIT_TESTS += test-gcm
 # GHASH ring must survive clean.
 test-gcm:
 	+$(MAKE) --no-print-directory -j$(SIM_JOBS) --output-sync=target test-gcm-leaf test-gcm-large \
-	  test-gcm-small test-gcm-rx_large test-gcm-rx_small
+	  test-gcm-small test-gcm-rx_large test-gcm-rx_small test-gcm-rx_small-seed25
 
 $(GCM_BUILD)/leaf_aes.txt: $(GCM_DIR)/gen_leaf_vectors.py $(GCM_MODEL)
 	@mkdir -p $(GCM_BUILD)
@@ -81,3 +82,9 @@ $(GCM_BUILD)/%/Vtb_gcm: $(GCM_SRC) $(RTL_DIR)/spk_defs.vh
 test-gcm-large test-gcm-small test-gcm-rx_large test-gcm-rx_small: test-gcm-%: $(GCM_BUILD)/%/Vtb_gcm $(GCM_BUILD)/vectors_%.txt
 	$(GCM_BUILD)/$*/Vtb_gcm +verilator+rand+reset+2 +verilator+seed+$(GCM_SEED_$*) \
 	  +vectors=$(GCM_BUILD)/vectors_$*.txt +idle=10 +cuts=$(GCM_CUTS)
+
+# This seed once drew back-to-back short TLPs in the corner phase whose beats
+# brought more GHASH blocks than the schedule could plan within the tag gap.
+test-gcm-rx_small-seed25: $(GCM_BUILD)/rx_small/Vtb_gcm $(GCM_BUILD)/vectors_rx_small.txt
+	$(GCM_BUILD)/rx_small/Vtb_gcm +verilator+rand+reset+2 +verilator+seed+25 \
+	  +vectors=$(GCM_BUILD)/vectors_rx_small.txt +idle=10 +cuts=$(GCM_CUTS)
