@@ -807,6 +807,10 @@ class Environment:
         if data is None:
             data = bytes(self.rng.getrandbits(8) for _ in range(nbytes))
         refused = self.dma_refused(func, addr, beats, size, burst)
+        # A write whose B has come and whose MWrs have all left can match no
+        # later TLP or check, so it is dropped to keep the scans short
+        order = self.dma_order.setdefault("w", [])
+        order[:] = [r for r in order if r["tlps"] or not r["b_done"]]
         # The transmit limit holds from an idle path to the first TLP of the write
         busy = any(r["tlps"] for r in self.dma_order.get("w", []))
         busy = busy or any(not m["sent"] for r in self.dma_order.get("r", [])
