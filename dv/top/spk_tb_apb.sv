@@ -18,6 +18,20 @@ module spk_tb_apb
 
   int timeout = 2000;
 
+  // --------------------------------------------------------------------------
+  // Bus drive
+  // --------------------------------------------------------------------------
+  // transfer() sets the values for the bus and triggers drive, and this one
+  // process makes the nonblocking assignments. Nonblocking assignments in the
+  // task itself would be copied to every call site of the tests, and each copy
+  // costs the simulator a check at every edge.
+  logic        sel_next = 0;
+  logic        enable_next = 0;
+  logic        write_next = 0;
+  logic [15:0] addr_next = 0;
+  logic [31:0] data_next = 0;
+  event        drive;
+
   initial begin
     psel = 0;
     penable = 0;
@@ -26,19 +40,29 @@ module spk_tb_apb
     pwdata = 0;
   end
 
+  always @(drive) begin
+    psel    <= sel_next;
+    penable <= enable_next;
+    pwrite  <= write_next;
+    paddr   <= addr_next;
+    pwdata  <= data_next;
+  end
+
   // now = 1 starts the setup phase in the current cycle, for an access
   // offered in the first cycle after a reset
   task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
                           output logic [31:0] rdata, output logic error, input bit now = 0);
     int waited;
     if (!now) @(posedge clk);
-    psel    <= 1;
-    penable <= 0;
-    pwrite  <= write;
-    paddr   <= addr;
-    pwdata  <= data;
+    sel_next    = 1;
+    enable_next = 0;
+    write_next  = write;
+    addr_next   = addr;
+    data_next   = data;
+    ->drive;
     @(posedge clk);
-    penable <= 1;
+    enable_next = 1;
+    ->drive;
     waited = 0;
     do begin
       @(posedge clk);
@@ -47,8 +71,9 @@ module spk_tb_apb
     check(pready, $sformatf("APB access to %04x never ready", addr));
     rdata = prdata;
     error = pslverr;
-    psel    <= 0;
-    penable <= 0;
+    sel_next    = 0;
+    enable_next = 0;
+    ->drive;
   endtask
 
   task automatic write(input logic [15:0] addr, input logic [31:0] data);
