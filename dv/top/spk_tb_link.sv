@@ -394,8 +394,10 @@ module spk_tb_link
             tx_first = tx_offered;
             tlp_class(segment, kind, need);
             if (kind == 0) begin
-              check(gate_ok(tx_fc_ph_limit, tx_used_ph, 1, 8) &&
-                    gate_ok(tx_fc_pd_limit, tx_used_pd, need, 12),
+              bit fits;
+              fits = gate_ok(tx_fc_ph_limit, tx_used_ph, 1, 8)
+                  && gate_ok(tx_fc_pd_limit, tx_used_pd, need, 12);
+              check(fits, fits ? "" :
                     $sformatf("posted TLP sent without credits (PH used %0d limit %0d, PD used %0d need %0d limit %0d)",
                               tx_used_ph, tx_fc_ph_limit, tx_used_pd, need, tx_fc_pd_limit));
               tx_used_ph += 1;

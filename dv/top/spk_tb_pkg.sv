@@ -72,8 +72,7 @@ package spk_tb_pkg;
     string text;
     text = "";
     foreach (dws[i]) begin
-      text = {text, $sformatf("%02x%02x%02x%02x", dws[i][7:0], dws[i][15:8], dws[i][23:16],
-                              dws[i][31:24])};
+      text = {text, $sformatf("%08x", {dws[i][7:0], dws[i][15:8], dws[i][23:16], dws[i][31:24]})};
     end
     return text;
   endfunction
