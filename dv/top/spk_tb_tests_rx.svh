@@ -422,9 +422,19 @@ function automatic longint np_held_data();
   return u_link.rx_used_npd - u_link.rx_ret_npd;
 endfunction
 
+// Cycles of the mixed run, and those in which every non-posted header or
+// every non-posted data credit is held
+bit np_mixed = 0;
+longint np_mixed_cycles = 0;
+longint np_exhausted_cycles = 0;
+
 always @(posedge clk) begin
   if (np_held_headers() > np_most_headers) np_most_headers = np_held_headers();
   if (np_held_data() > np_most_data) np_most_data = np_held_data();
+  if (np_mixed) begin
+    np_mixed_cycles++;
+    if (np_held_headers() == NPH_CREDITS || np_held_data() == NPD_CREDITS) np_exhausted_cycles++;
+  end
 end
 
 // Read of dws DWs, trimmed by its byte enables at either end. The PF and VF 1
@@ -452,6 +462,12 @@ task automatic test_np_drain(input int items);
   u_mmio.latency_min = 40;
   u_mmio.latency_max = 240;
   u_mmio.ready_pct = 40;
+
+  // Diagnosis only: another latency range of the slow target
+  if ($value$plusargs("np_latency_min=%d", u_mmio.latency_min)
+      | $value$plusargs("np_latency_max=%d", u_mmio.latency_max))
+    $display("MMIO target latency %0d to %0d cycles, for diagnosis", u_mmio.latency_min,
+             u_mmio.latency_max);
   np_most_headers = 0;
   np_most_data = 0;
 
@@ -470,6 +486,7 @@ task automatic test_np_drain(input int items);
   $display("length sweep done at cycle %0d", cycle);
 
   // one read in eight, the rest configuration writes of the PF and VF 1
+  np_mixed = 1;
   for (int n = 0; n < items; n++) begin
     while (u_link.queue.size() >= 8) @(posedge clk);
     if (n % 8 == 0) np_read(n % 3, $urandom_range(3) == 0 ? $urandom_range(1, 64)
@@ -478,6 +495,10 @@ task automatic test_np_drain(input int items);
     else np_cfg_write(n % 2);
   end
   wait_idle(100000);
+  np_mixed = 0;
+  $display("mixed run done at cycle %0d, non-posted credits exhausted in %0d of its %0d cycles (%0.1f%%)",
+           cycle, np_exhausted_cycles, np_mixed_cycles,
+           100.0 * real'(np_exhausted_cycles) / real'(np_mixed_cycles));
 
   wait_cycles(64);
   headers_back = NPH_CREDITS - np_held_headers();
