@@ -422,20 +422,27 @@ function automatic longint np_held_data();
   return u_link.rx_used_npd - u_link.rx_ret_npd;
 endfunction
 
-// Cycles of the mixed run, and those in which every non-posted header or
-// every non-posted data credit is held
-bit np_mixed = 0;
-longint np_mixed_cycles = 0;
-longint np_exhausted_cycles = 0;
+// Cycles of the sweep (phase 1) and of the mixed run (phase 2), and those in
+// which every non-posted header or every non-posted data credit is held
+int np_phase = 0;
+longint np_cycles[3];
+longint np_exhausted_cycles[3];
 
 always @(posedge clk) begin
   if (np_held_headers() > np_most_headers) np_most_headers = np_held_headers();
   if (np_held_data() > np_most_data) np_most_data = np_held_data();
-  if (np_mixed) begin
-    np_mixed_cycles++;
-    if (np_held_headers() == NPH_CREDITS || np_held_data() == NPD_CREDITS) np_exhausted_cycles++;
+  if (np_phase != 0) begin
+    np_cycles[np_phase]++;
+    if (np_held_headers() == NPH_CREDITS || np_held_data() == NPD_CREDITS)
+      np_exhausted_cycles[np_phase]++;
   end
 end
+
+function automatic void np_report(input string name, input int phase);
+  $display("%s done at cycle %0d, non-posted credits exhausted in %0d of its %0d cycles (%0.1f%%)",
+           name, cycle, np_exhausted_cycles[phase], np_cycles[phase],
+           100.0 * real'(np_exhausted_cycles[phase]) / real'(np_cycles[phase]));
+endfunction
 
 // Read of dws DWs, trimmed by its byte enables at either end. The PF and VF 1
 // read in clear and VF 2 on its stream.
@@ -453,26 +460,32 @@ task automatic np_cfg_write(input int func);
   np_writes++;
 endtask
 
+// Diagnosis only: one latency range of the slow target for the whole run
+task automatic np_latency_override();
+  if ($value$plusargs("np_latency_min=%d", u_mmio.latency_min)
+      | $value$plusargs("np_latency_max=%d", u_mmio.latency_max))
+    $display("MMIO target latency %0d to %0d cycles, for diagnosis", u_mmio.latency_min,
+             u_mmio.latency_max);
+endtask
+
 task automatic test_np_drain(input int items);
   longint headers_back, data_back;
   enumerate(6);
   stream_up(1);
   bring_up(2, 1);
   void'(py("set latency_check 0"));
-  u_mmio.latency_min = 40;
-  u_mmio.latency_max = 240;
   u_mmio.ready_pct = 40;
-
-  // Diagnosis only: another latency range of the slow target
-  if ($value$plusargs("np_latency_min=%d", u_mmio.latency_min)
-      | $value$plusargs("np_latency_max=%d", u_mmio.latency_max))
-    $display("MMIO target latency %0d to %0d cycles, for diagnosis", u_mmio.latency_min,
-             u_mmio.latency_max);
   np_most_headers = 0;
   np_most_data = 0;
 
-  // every length from 1 to 1024 DW, at most four reads held at once, so that
-  // no head waits for credits behind 4 KiB reads
+  // Every length from 1 to 1024 DW, at most four reads held at once, so that
+  // no head waits for credits behind 4 KiB reads. The sweep holds at most four
+  // header credits whatever the latency, so its target answers in 10 to 60
+  // cycles, and only the mixed run waits out the slower range.
+  u_mmio.latency_min = 10;
+  u_mmio.latency_max = 60;
+  np_latency_override();
+  np_phase = 1;
   for (int dws = 1; dws <= 1024; dws++) begin
     int shift, trim;
     shift = $urandom_range(3);
@@ -483,10 +496,14 @@ task automatic test_np_drain(input int items);
   end
   np_read(0, 1, 0, 0, "fbe=0");
   np_read(2, 1, 0, 0, "fbe=0");
-  $display("length sweep done at cycle %0d", cycle);
+  np_report("length sweep", 1);
 
-  // one read in eight, the rest configuration writes of the PF and VF 1
-  np_mixed = 1;
+  // One read in eight, the rest configuration writes of the PF and VF 1. The
+  // slow reads hold the non-posted queue while the writes fill it.
+  u_mmio.latency_min = 40;
+  u_mmio.latency_max = 240;
+  np_latency_override();
+  np_phase = 2;
   for (int n = 0; n < items; n++) begin
     while (u_link.queue.size() >= 8) @(posedge clk);
     if (n % 8 == 0) np_read(n % 3, $urandom_range(3) == 0 ? $urandom_range(1, 64)
@@ -495,10 +512,8 @@ task automatic test_np_drain(input int items);
     else np_cfg_write(n % 2);
   end
   wait_idle(100000);
-  np_mixed = 0;
-  $display("mixed run done at cycle %0d, non-posted credits exhausted in %0d of its %0d cycles (%0.1f%%)",
-           cycle, np_exhausted_cycles, np_mixed_cycles,
-           100.0 * real'(np_exhausted_cycles) / real'(np_mixed_cycles));
+  np_phase = 0;
+  np_report("mixed run", 2);
 
   wait_cycles(64);
   headers_back = NPH_CREDITS - np_held_headers();
