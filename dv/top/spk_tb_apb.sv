@@ -21,16 +21,16 @@ module spk_tb_apb
   // --------------------------------------------------------------------------
   // Bus drive
   // --------------------------------------------------------------------------
-  // transfer() sets the values for the bus and triggers drive, and this one
-  // process makes the nonblocking assignments. Nonblocking assignments in the
-  // task itself would be copied to every call site of the tests, and each copy
-  // costs the simulator a check at every edge.
+  // transfer() sets the values for the bus just after a rising edge, and this
+  // process puts them on the bus at the falling edge, so that the design
+  // samples them at the next rising edge as it would a nonblocking assignment.
+  // Nonblocking assignments in the task itself would be copied to every call
+  // site of the tests, and each copy costs the simulator a check at every edge.
   logic        sel_next = 0;
   logic        enable_next = 0;
   logic        write_next = 0;
   logic [15:0] addr_next = 0;
   logic [31:0] data_next = 0;
-  event        drive;
 
   initial begin
     psel = 0;
@@ -40,12 +40,12 @@ module spk_tb_apb
     pwdata = 0;
   end
 
-  always @(drive) begin
-    psel    <= sel_next;
-    penable <= enable_next;
-    pwrite  <= write_next;
-    paddr   <= addr_next;
-    pwdata  <= data_next;
+  always @(negedge clk) begin
+    psel    = sel_next;
+    penable = enable_next;
+    pwrite  = write_next;
+    paddr   = addr_next;
+    pwdata  = data_next;
   end
 
   // now = 1 starts the setup phase in the current cycle, for an access
@@ -59,10 +59,8 @@ module spk_tb_apb
     write_next  = write;
     addr_next   = addr;
     data_next   = data;
-    ->drive;
     @(posedge clk);
     enable_next = 1;
-    ->drive;
     waited = 0;
     do begin
       @(posedge clk);
@@ -73,7 +71,6 @@ module spk_tb_apb
     error = pslverr;
     sel_next    = 0;
     enable_next = 0;
-    ->drive;
   endtask
 
   task automatic write(input logic [15:0] addr, input logic [31:0] data);
