@@ -29,7 +29,11 @@ PY_LDFLAGS := $(shell python3-config --embed --ldflags)
 # The optimisation levels are set in spk_tb_opt.mk, which the C++ build reads
 # after Verilator's own makefile. Each generated file is compiled on its own,
 # so that the build jobs share the large ones.
-TOP_VFLAGS := --binary --timing --assert -j $(SIM_JOBS) --output-groups 0 \
+# Every top-level test waits for the two top-level builds, so each build
+# compiles with half of the cores.
+TOP_SIM_JOBS ?= $(shell echo $$(( $(CORES) / 2 > $(SIM_JOBS) ? $(CORES) / 2 : $(SIM_JOBS) )))
+
+TOP_VFLAGS := --binary --timing --assert -j $(TOP_SIM_JOBS) --output-groups 0 \
               --x-initial unique --x-assign unique \
               -Wno-fatal -Wno-lint -Wno-style -Wno-WIDTH -Wno-UNOPTFLAT --top-module tb \
               -I$(TOP_DIR) -CFLAGS "$(PY_CFLAGS)" -LDFLAGS "$(PY_LDFLAGS)" \
@@ -147,10 +151,13 @@ TOP_CASES += \
 
 # link_reset with a stream TLP at each depth of the receive path, one run of
 # the reset, re-keying and traffic on every stream per offset. A passing run
-# takes 1,334,000 cycles in the large build and 421,000 in the small one.
+# takes 1,334,000 cycles in the large build and 421,000 in the small one. The
+# burst sweep below covers the large build in make test, so the large single
+# TLP sweep runs only as test-top-link-reset-gcm, outside make test.
 TOP_CASES += \
-    top-link-reset-gcm:large:83:5400000 \
     top-link-reset-gcm-small:small:84:1700000
+TOP_EXTRA_CASES += \
+    top-link-reset-gcm:large:83:5400000
 
 # link_reset in a burst of seven stream TLPs on several streams, two starts a
 # beat in the large build, one run of the reset, re-keying and traffic per
@@ -207,6 +214,14 @@ TOP_TESTS += test-$(word 1,$(1))
 TEST_USES += test-$(word 1,$(1))=$(TOP_BUILD)/$(word 2,$(1))/Vtb
 endef
 $(foreach case,$(TOP_CASES),$(eval $(call top_case,$(subst :, ,$(case)))))
+
+# Cases run by name only, outside make test
+define top_extra_case
+.PHONY: test-$(word 1,$(1))
+test-$(word 1,$(1)): $(TOP_BUILD)/$(word 2,$(1))/Vtb
+	$(call top_run,$(word 1,$(1)),$(word 2,$(1)),$(word 3,$(1)),$(word 4,$(1)))
+endef
+$(foreach case,$(TOP_EXTRA_CASES),$(eval $(call top_extra_case,$(subst :, ,$(case)))))
 
 # The random test of the small build with events between its epochs: tag
 # failures, counter mismatches, locked writes, function-level resets of locked
