@@ -89,7 +89,7 @@ top-link-reset-gcm, top-link-reset-gcm-small   ``link_reset`` at every depth of 
                                                stream TLP, then new keys and traffic on every stream
 top-link-reset-burst                           ``link_reset`` of one and of four cycles at every depth of
                                                the receive GCM under a burst of stream TLPs on several
-                                               streams, two starts a beat, then new keys and traffic on
+                                               streams, two TLPs a beat, then new keys and traffic on
                                                every stream
 top-link-reset-burst-small                     The same test in the small build
 top-credits                                    Transmit and receive credits exhausted and returned

@@ -803,8 +803,10 @@ endtask
 // link_reset in a burst of stream TLPs
 // ----------------------------------------------------------------------------
 // The host sends a burst of stream TLPs back to back, which the large build
-// packs two starts to a beat: posted writes of 4 to 256 bytes and one 256-byte
-// completion, spread over several streams. link_reset is seen an offset of
+// packs two TLPs to a beat where one ends in segment 0: posted writes of 4 to
+// 256 bytes and one 256-byte completion, spread over several streams. A
+// stream TLP is longer than a segment, so no beat of the burst carries two
+// starts. link_reset is seen an offset of
 // edges after the burst's first beat, stepped one cycle at a time to two
 // cycles past the latest release of its last TLP, so every depth of the
 // receive GCM holds a cut TLP in some round, and most rounds cut several at
@@ -832,7 +834,7 @@ always @(posedge clk) begin
     if (!lrb_cut && s_rx_valid && s_rx_ready) begin
       lrb_ends += $countones(s_rx_eop);
       if (|s_rx_eop) lrb_last = cycle;
-      if ($countones(s_rx_sop) > 1) lrb_pairs++;
+      if (SEG_N > 1 && s_rx_eop[0] && s_rx_sop[SEG_N-1]) lrb_pairs++;
     end
     if ((m_mmio_awvalid && m_mmio_awready) || (s_dma_rvalid && s_dma_rready && s_dma_rlast))
       lrb_release = cycle;
@@ -964,14 +966,14 @@ task automatic test_link_reset_burst();
   lrb_armed = 0;
   check(lrb_first >= 0 && lrb_ends == LRB_TLPS && lrb_release >= 0,
         $sformatf("burst without a reset: %0d of %0d TLPs taken", lrb_ends, LRB_TLPS));
-  check(SEG_N == 1 || lrb_pairs > 0, "burst without a reset: no beat carried two TLP starts");
+  check(SEG_N == 1 || lrb_pairs > 0, "burst without a reset: no beat carried the end of one TLP and the start of another");
   last = lrb_last - lrb_first;
   released = lrb_release - lrb_first;
   // the latest release that section 12.1 allows, and two cycles past it
   limit = last + 24;
   if (released > limit) limit = released;
   limit += 2;
-  $display("link_reset burst: %0d TLPs, %0d beats with two starts, last beat %0d and release %0d cycles after the first beat, offsets 1 to %0d",
+  $display("link_reset burst: %0d TLPs, %0d beats shared by two TLPs, last beat %0d and release %0d cycles after the first beat, offsets 1 to %0d",
            LRB_TLPS, lrb_pairs, last, released, limit);
 
   for (int offset = 1; offset <= limit; offset++) begin

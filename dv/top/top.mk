@@ -159,13 +159,13 @@ TOP_CASES += \
 TOP_EXTRA_CASES += \
     top-link-reset-gcm:large:83:5400000
 
-# link_reset in a burst of seven stream TLPs on several streams, two starts a
+# link_reset in a burst of seven stream TLPs on several streams, two TLPs a
 # beat in the large build, one run of the reset, re-keying and traffic per
-# offset. The limits allow about 45 rounds in the large build and 60 in the
-# small one at four times the cycles of a round of the sweep above.
+# offset. A passing run takes 1,104,000 cycles in the large build (93 offsets)
+# and 352,000 in the small one (100 offsets).
 TOP_CASES += \
-    top-link-reset-burst:large:85:2400000 \
-    top-link-reset-burst-small:small:86:1200000
+    top-link-reset-burst:large:85:4400000 \
+    top-link-reset-burst-small:small:86:1400000
 
 # Key reload, zeroize and key-set hazards, the receive key race, and the
 # random test of the small build
