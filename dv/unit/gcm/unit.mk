@@ -73,10 +73,10 @@ $(GCM_BUILD)/vectors_%.txt: $(GCM_DIR)/gen_gcm_vectors.py $(GCM_MODEL)
 	$(PYTHON) $< --out $@ --bytes $(GCM_BYTES_$*) --key-width $(GCM_KEYW_$*) --seed $(GCM_SEED_$*) \
 	  $(GCM_GEN_$*)
 
-$(GCM_BUILD)/%/Vtb_gcm: $(GCM_SRC) $(RTL_DIR)/spk_defs.vh
+$(GCM_BUILD)/%/Vtb_gcm: $(GCM_SRC) $(GCM_DIR)/gcm_coverage.vlt $(RTL_DIR)/spk_defs.vh
 	@mkdir -p $(@D)
 	$(VERILATOR) $(GCM_VFLAGS) $(GCM_DEF_$*) --top-module tb_gcm -Mdir $(@D) \
-	  $(GCM_SRC) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	  $(GCM_DIR)/gcm_coverage.vlt $(GCM_SRC) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 	+$(call gcm_compile,$(@D),tb_gcm)
 
 test-gcm-large test-gcm-small test-gcm-rx_large test-gcm-rx_small: test-gcm-%: $(GCM_BUILD)/%/Vtb_gcm $(GCM_BUILD)/vectors_%.txt
