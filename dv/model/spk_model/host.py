@@ -927,29 +927,35 @@ class Environment:
         data = bytes(tlp.data)
         if self.tx_msix(tlp, func, protection):
             return
-        for record in self.dma_order.get("w", []):
-            if record["func"] == func and record["tlps"] and record["tlps"][0][0] == tlp.address:
-                addr, expect = record["tlps"].pop(0)
-                self.check(data == expect, "MWr data at %#x differs" % addr)
-                self.check(int(tlp.attr) == 0 and int(tlp.tc) == 0,
-                           "MWr attr %d tc %d, expected zero" % (int(tlp.attr), int(tlp.tc)))
-                self.check(tlp.first_be == 0xF and tlp.last_be == (0xF if tlp.length > 1 else 0),
-                           "MWr byte enables %x %x" % (tlp.first_be, tlp.last_be))
-                self.check(protection == record["protection"],
-                           "MWr protection %s, expected %s" % (protection, record["protection"]))
-                self.check(int(tlp.requester_id) == self.ep.cfg.rid(func),
-                           "MWr requester id %#x" % int(tlp.requester_id))
-                self.check(wire.header_dw(tlps.header_bytes(tlp)) == (3 if addr < 1 << 32 else 4),
-                           "MWr header size")
-                for i, byte in enumerate(data):
-                    self.host_mem[addr + i] = byte
-                first, record["first"] = record["first"], False
-                if first and record["wlast"] is not None:
-                    value = cycle - record["wlast"]
-                    self.latency["tx"].append(value)
-                    if self.latency_check and record["timed"]:
-                        self.check(value <= 30, "transmit latency %d cycles" % value)
-                return
+        # An optional write that a fence dropped can share its address with a
+        # later write of the function, so the write whose data matches is
+        # taken first, and a required write before an optional one
+        heads = [record for record in self.dma_order.get("w", [])
+                 if record["func"] == func and record["tlps"] and record["tlps"][0][0] == tlp.address]
+        heads.sort(key=lambda record: (record["tlps"][0][1] != data, bool(record.get("optional"))))
+        if heads:
+            record = heads[0]
+            addr, expect = record["tlps"].pop(0)
+            self.check(data == expect, "MWr data at %#x differs" % addr)
+            self.check(int(tlp.attr) == 0 and int(tlp.tc) == 0,
+                       "MWr attr %d tc %d, expected zero" % (int(tlp.attr), int(tlp.tc)))
+            self.check(tlp.first_be == 0xF and tlp.last_be == (0xF if tlp.length > 1 else 0),
+                       "MWr byte enables %x %x" % (tlp.first_be, tlp.last_be))
+            self.check(protection == record["protection"],
+                       "MWr protection %s, expected %s" % (protection, record["protection"]))
+            self.check(int(tlp.requester_id) == self.ep.cfg.rid(func),
+                       "MWr requester id %#x" % int(tlp.requester_id))
+            self.check(wire.header_dw(tlps.header_bytes(tlp)) == (3 if addr < 1 << 32 else 4),
+                       "MWr header size")
+            for i, byte in enumerate(data):
+                self.host_mem[addr + i] = byte
+            first, record["first"] = record["first"], False
+            if first and record["wlast"] is not None:
+                value = cycle - record["wlast"]
+                self.latency["tx"].append(value)
+                if self.latency_check and record["timed"]:
+                    self.check(value <= 30, "transmit latency %d cycles" % value)
+            return
         for record in self.dma_order.get("w", []):
             if record["func"] == func and record.get("optional"):
                 for index, (addr, expect) in enumerate(record["tlps"]):
