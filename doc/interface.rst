@@ -1917,6 +1917,16 @@ boundary, so such a completion either carries no data, with a status that
 ends its read, or is an unexpected completion. Neither occurs in normal
 traffic, and the router keeps one lookup port.
 
+The GCM input stage refuses a beat while more than LANES + 2 GHASH blocks
+wait after the blocks that the GHASH takes in that cycle (4 in the small
+build, 6 in the large one). A beat then brings at most six blocks at two
+lanes, so the tag bound of section 12.1 holds for every beat of the small
+build. In the large build a beat whose two short TLPs bring seven or eight
+blocks can deliver a tag one cycle late. A stream TLP carries its counter and
+tag between the GCM's bytes and has at least 40 bytes, so a beat of stream
+TLPs brings at most five blocks and never meets the case. A lower limit in
+the large build would slow packed 256-byte TLPs below one every 5 cycles.
+
 12.4 Receive rows and completion buffer
 ---------------------------------------
 
