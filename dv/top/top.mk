@@ -199,12 +199,12 @@ TOP_CASES += \
 # would take every header credit after 16 x 1,000 = 16,000 non-posted TLPs and
 # every data credit after 16,000 configuration writes. The run sends 1,026
 # reads of the length sweep and 19,200 more TLPs, 2,400 reads and 16,800
-# configuration writes, so 20,226 non-posted TLPs in all. It takes 1,710,735
-# cycles. The small build advertises 8 of each, so the same run covers it
-# twice over.
+# configuration writes, so 20,226 non-posted TLPs in all. It takes 663,508
+# cycles (small build 661,118). The small build advertises 8 data credits, so
+# the same run covers it twice over.
 TOP_CASES += \
-    top-np-drain:large:83:7000000 \
-    top-np-drain-small:small:84:7000000
+    top-np-drain:large:83:2700000 \
+    top-np-drain-small:small:84:2700000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
