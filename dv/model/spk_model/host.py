@@ -1043,36 +1043,39 @@ class Environment:
 
     def tx_mrd(self, tlp, func, protection, cycle):
         nbytes = tlp.get_be_byte_count()
-        for record in self.dma_order.get("r", []):
-            if record["func"] != func:
-                continue
-            for mrd in record["mrds"]:
-                if not mrd["sent"] and mrd["addr"] == tlp.address:
-                    mrd["sent"] = True
-                    self.check(nbytes == mrd["len"], "MRd of %d bytes, expected %d"
-                               % (nbytes, mrd["len"]))
-                    self.check(protection == record["protection"],
-                               "MRd protection %s, expected %s"
-                               % (protection, record["protection"]))
-                    self.check(tlp.tag < self.p.tag_n, "MRd tag %d" % tlp.tag)
-                    self.check(int(tlp.attr) == 0 and int(tlp.tc) == 0,
-                               "MRd attr %d tc %d, expected zero" % (int(tlp.attr), int(tlp.tc)))
-                    self.check(tlp.tag not in self.dma_mrd_by_tag,
-                               "MRd tag %d reused while outstanding" % tlp.tag)
-                    if tlp.tag in self.failed_retired:
-                        self.failed_reused.add(tlp.tag)
-                    if hasattr(self, "tags_seen"):
-                        self.tags_seen.add(tlp.tag)
-                    for w in record["writes_before"]:
-                        self.check(not w["tlps"] or w.get("optional"),
-                                   "MRd passed the MWr of a finished write")
-                    mrd["tag"] = tlp.tag
-                    mrd["protection"] = protection
-                    mrd["data"] = bytes(self.host_byte(mrd["addr"] + i)
-                                        for i in range(mrd["len"]))
-                    self.dma_mrd_by_tag[tlp.tag] = (record, mrd)
-                    self.queue_host_completions(tlp, mrd, func, protection)
-                    return
+        # A read taken while a fence was settling may never leave and can
+        # share its address with a later read of the function, so the MRd of
+        # the right length is taken first, and a required read before that one
+        heads = [(record, mrd) for record in self.dma_order.get("r", []) if record["func"] == func
+                 for mrd in record["mrds"] if not mrd["sent"] and mrd["addr"] == tlp.address]
+        heads.sort(key=lambda head: (head[1]["len"] != nbytes, bool(head[0].get("lenient"))))
+        if heads:
+            record, mrd = heads[0]
+            mrd["sent"] = True
+            self.check(nbytes == mrd["len"], "MRd of %d bytes, expected %d"
+                       % (nbytes, mrd["len"]))
+            self.check(protection == record["protection"],
+                       "MRd protection %s, expected %s"
+                       % (protection, record["protection"]))
+            self.check(tlp.tag < self.p.tag_n, "MRd tag %d" % tlp.tag)
+            self.check(int(tlp.attr) == 0 and int(tlp.tc) == 0,
+                       "MRd attr %d tc %d, expected zero" % (int(tlp.attr), int(tlp.tc)))
+            self.check(tlp.tag not in self.dma_mrd_by_tag,
+                       "MRd tag %d reused while outstanding" % tlp.tag)
+            if tlp.tag in self.failed_retired:
+                self.failed_reused.add(tlp.tag)
+            if hasattr(self, "tags_seen"):
+                self.tags_seen.add(tlp.tag)
+            for w in record["writes_before"]:
+                self.check(not w["tlps"] or w.get("optional"),
+                           "MRd passed the MWr of a finished write")
+            mrd["tag"] = tlp.tag
+            mrd["protection"] = protection
+            mrd["data"] = bytes(self.host_byte(mrd["addr"] + i)
+                                for i in range(mrd["len"]))
+            self.dma_mrd_by_tag[tlp.tag] = (record, mrd)
+            self.queue_host_completions(tlp, mrd, func, protection)
+            return
         if self.tolerated() or any(r["func"] == func and r.get("lenient")
                                    for r in self.dma_order.get("r", [])):
             self.queue_host_completions(tlp, {"addr": tlp.address, "len": nbytes,
