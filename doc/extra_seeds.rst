@@ -9,7 +9,7 @@ The four top-level random tests were run on extra seeds outside continuous
 integration, on the plain Verilator builds of the testbench (assertions on,
 no coverage). Each run used the arguments of its make target with only the
 seed changed, and the simulator was started directly from its build as
-below, two runs at a time.
+below.
 
 .. code-block:: sh
 
@@ -28,12 +28,9 @@ top-random-events   small   top-random-small  1,950,000  ``+random_kinds=`` with
                                                          kinds of ``test-top-random-events``
 ==================  ======  ================  =========  =========================================
 
-Every run used the reference model with the change given in section 3.
-The large build's simulator was built from this release's RTL and testbench.
-No small-build simulator of this release could be built in the time of the
-run, so top-random-small and top-random-events ran no extra seeds. Their
-seeds 5001 to 5006 and 5001 to 5005 ran once before on an earlier build of
-this release, and all passed except seed 5001 of top-random-events.
+Both simulators were built from this release's RTL and testbench, and every
+run in section 2 used this release's reference model, with the three model
+changes given in sections 3 and 4.
 
 2 Results
 =========
@@ -45,26 +42,26 @@ when its result line shows no failed check.
 ====  ==================  ==================  ==================  ==================
 n     top-random          top-random-2        top-random-small    top-random-events
 ====  ==================  ==================  ==================  ==================
-01    73,620 pass         72,878 pass         not run             not run
-02    73,610 pass         75,128 pass         not run             not run
-03    75,012 pass         74,826 pass         not run             not run
-04    73,256 pass         74,080 pass         not run             not run
-05    74,074 pass         74,676 pass         not run             not run
-06    74,654 pass         75,556 pass         not run             not run
-07    73,857 pass         72,931 pass         not run             not run
-08    74,482 pass         73,334 pass         not run             not run
-09    73,289 pass         71,504 pass         not run             not run
-10    72,774 pass         73,916 pass         not run             not run
-11    71,668 pass         72,812 pass         not run             not run
-12    73,442 pass         73,284 pass         not run             not run
-13    74,665 pass         71,100 pass         not run             not run
-14    74,159 pass         73,514 pass         not run             not run
-15    73,932 pass         73,183 pass         not run             not run
-16    72,704 pass         72,046 pass         not run             not run
-17    75,838 pass         71,528 pass         not run             not run
-18    75,630 pass         74,449 pass         not run             not run
-19    69,517 pass         71,530 pass         not run             not run
-20    75,302 pass         73,145 pass         not run             not run
+01    73,620 pass         72,878 pass         59,384 pass         64,288 pass
+02    73,610 pass         75,128 pass         58,061 pass         67,060 pass
+03    75,012 pass         74,826 pass         57,572 pass         67,352 pass
+04    73,256 pass         74,080 pass         58,329 pass         69,494 pass
+05    74,074 pass         74,676 pass         61,741 pass         69,759 pass
+06    74,654 pass         75,556 pass         55,929 pass         71,416 pass
+07    73,857 pass         72,931 pass         58,020 pass         73,635 pass
+08    74,482 pass         73,334 pass         58,049 pass         70,668 pass
+09    73,289 pass         71,504 pass         60,432 pass         69,245 pass
+10    72,774 pass         73,916 pass         57,603 pass         63,190 pass
+11    71,668 pass         72,812 pass         62,378 pass         74,231 pass
+12    73,442 pass         73,284 pass         55,765 pass         67,270 pass
+13    74,665 pass         71,100 pass         57,238 pass         67,462 pass
+14    74,159 pass         73,514 pass         57,322 pass         67,741 pass
+15    73,932 pass         73,183 pass         56,512 pass         73,409 pass
+16    72,704 pass         72,046 pass         58,127 pass         67,208 pass
+17    75,838 pass         71,528 pass         61,030 pass         72,096 pass
+18    75,630 pass         74,449 pass         60,441 pass         73,638 pass
+19    69,517 pass         71,530 pass         57,088 pass         70,571 pass
+20    75,302 pass         73,145 pass         55,016 pass         68,638 pass
 ====  ==================  ==================  ==================  ==================
 
 3 Seed 5001 of top-random-events
@@ -86,6 +83,20 @@ functions go to ERROR and are fenced, only when the block checks the failing
 TLP. Until then a new DMA request of the function is accepted and its TLPs
 leave as usual. The design was right and the model was wrong. The model now
 keeps the TLPs of a DMA request taken while such a fence is still settling,
-and lets them leave or not. With that change the seed passes (70,728
-cycles), on a small-build simulator built earlier from this release's
-testbench, whose RTL revision was not recorded.
+and lets them leave or not.
+
+4 Seeds 5007, 5011 and 5015 of top-random-events
+================================================
+
+The first runs of these seeds failed on the model's matching of transmitted
+requests to the DMA requests that gave them. In seeds 5007 and 5011 an MWr
+was matched to an earlier write of the same function and address that a
+fence had made optional, and that the design had dropped, so its data
+differed and the later write was then reported as passed by an MRd. In seed
+5015 an MRd was matched to an earlier read of the same address taken while a
+fence was settling, which never left, so its length differed and the R
+beats of the later read were reported before their MRd. The model now
+matches an MWr to the write whose next TLP has its address and data, and an
+MRd to the read with its address and length, a required request ahead of an
+optional one. All three seeds pass with these changes, and no run showed a
+fault of the design.

@@ -127,10 +127,11 @@ unless the small build is named.
 | Locked-field write, last beat to ERROR event | 3 cycles | | `make test-rx_router` |
 | Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 1 cycle | | `make test-dma` |
-| Line and branch coverage, total | 99.3% of lines, 99.4% of branches (failing runs write no coverage) | at least 90% each | `make coverage` |
+| Line and branch coverage, total | 99.4% of lines, 99.4% of branches (failing runs write no coverage) | at least 90% each | `make coverage` |
 | Cover points of the test plan | 146 of 146 hit, none waived | every point hit | `make coverage` |
-| `make ci` wall time, clean clone, 8 cores | not measured in this release: the clean-clone run shared the machine with synthesis, layout, simulator builds and random seed runs, and was still in its longest tests after 62 minutes. The previous release took 64 minutes | 30 minutes | `.ci/run` |
-| Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time). In the clean-clone run on the shared machine rows 6 and 36 ran past the former 1,500 s limit. Both were killed when run again with the 2,400 s limit | at most 2 waived | `make mutants` |
+| `make ci` wall time, clean clone, 8 cores | 1,429 s (23.8 minutes), with a simulator build and seed runs beside it at the lowest priority. Each top-level coverage build took about 810 s, the longest test target test-gcm 1,008 s, and the mutants and proofs 17 minutes beside the tests | 30 minutes | `.ci/run` |
+| Top-level simulator build, large build without coverage | 9 minutes 22 seconds and 3.0 GB at most, on a loaded machine, where the build of the previous release took 24 minutes and 8.2 GB, since each group of tests compiles as a function of its own | | `make build/top/large/Vtb` |
+| Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time), in about 8 minutes | at most 2 waived | `make mutants` |
 | Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
 
 The synthesis figures below are the worst setup slack of the layout estimate
@@ -218,16 +219,16 @@ streams and a 4-bit counter, and a bounded proof holds to the depth given. The
 MSI-X unit's two transmit sources are held idle in the transmit proofs. The
 proofs of counter-once and tag-retire close by induction with strengthening
 invariants of the counter table and of the tag table asserted in their
-harnesses. Times are from a `make formal` run of this release beside other
-work.
+harnesses. Times are from the `make ci` run above, where the proofs ran
+beside the tests.
 
 | Property | Result | Depth |
 |---|---|---|
-| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 4 s | unbounded |
-| No TLP of a bound function leaves unencrypted | pass, 102 s | 18 |
-| No byte of a TLP that failed its tag reaches AXI | pass, 43 s | 12 |
-| No key and counter pair transmits twice | pass, 25 s | unbounded (k-induction) |
-| Every read tag retires exactly once | pass, 5 s | unbounded |
+| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 53 s | unbounded |
+| No TLP of a bound function leaves unencrypted | pass, 325 s | 18 |
+| No byte of a TLP that failed its tag reaches AXI | pass, 219 s | 12 |
+| No key and counter pair transmits twice | pass, 161 s | unbounded (k-induction) |
+| Every read tag retires exactly once | pass, 46 s | unbounded |
 
 ## Known issues
 
@@ -321,11 +322,12 @@ Weaknesses found by tests, probes or reading the design:
   integration, 80 runs in all: seeds 5001 to 5020 of top-random,
   top-random-small and top-random-events and 6001 to 6020 of top-random-2,
   given in [doc/extra_seeds.rst](doc/extra_seeds.rst). Every run passes with
-  this release's model. Three had failed on faults of the model, each fixed:
-  seed 5001 of top-random-events refused a DMA write taken before the TLP
-  that failed its stream had reached `s_rx`, and seeds 5007 and 5011
-  matched an MWr to an earlier write of the same address that a fence had
-  dropped.
+  this release's model. Four of top-random-events had failed on faults of
+  the model, each fixed: seed 5001 refused a DMA write taken before the TLP
+  that failed its stream had reached `s_rx`, seeds 5007 and 5011 matched an
+  MWr to an earlier write of the same address that a fence had dropped, and
+  seed 5015 matched an MRd to an earlier read of the same address that was
+  taken while a fence was settling and never left.
 - The reference model accepts a DMA request of a function either taken or
   refused while a fence that a received TLP raises is still on its way, and
   for a fence from a stream failure that window is not bounded by the
