@@ -736,6 +736,9 @@ a GCM unit test seed found the receive faults below.
        ``make test-top-link-reset-burst`` and
        ``make test-top-link-reset-burst-small`` (the same over a burst of
        seven stream TLPs on several streams), ``make test-top-random-events``.
+       The small burst sweep was also run once on a copy of the RTL with the
+       mask clearing taken out again, a deliberate test bug, where 6 of its
+       100 rounds failed (293 failed checks).
    * - 2
      - In the small build the controller could hold at most 7 of its 8
        non-posted data credits with configuration writes (test
