@@ -273,6 +273,15 @@ Missed targets:
   with no violation, and both gate-level checks pass on this release's
   netlist.
 
+Not yet built:
+
+- A random test of the whole block. The random test with events runs about
+  5,000 TLPs a seed on the functions and streams that it draws, with tag
+  failures, counter mismatches, locked writes, function-level resets and one
+  `link_reset`. It does not yet draw `rst`, KEYSET, forged and unbound TLPs,
+  poisoned and UR completions or MMIO error responses in the same run, and
+  no seed reaches 10,000 TLPs.
+
 Weaknesses found by tests, probes or reading the design:
 
 - A request whose first beat was offered at `m_tx` before the fence can still
