@@ -135,44 +135,54 @@ unless the small build is named.
 | Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
 
 The synthesis figures below are the worst setup slack of the layout estimate
-at 2,083 ps and the slow corner, from `make synth-<unit>` and `make
-synth-top`. The target is a margin of 100 ps for placement. Synthesis is
-constrained with that margin: it raises the setup uncertainty of 50 ps by
+at 2,083 ps and the slow corner. Each unit was synthesized by its own
+`make synth-<unit>` target (`make synth-units` runs them all) and spk_top by
+`make synth-top`. The target is a margin of 100 ps for placement. Synthesis
+is constrained with that margin: it raises the setup uncertainty of 50 ps by
 `SYN_MARGIN` (100 ps), so it builds for a clock 100 ps shorter, while the
 clock period and the layout constraints stay as they are. Each figure is
 given at the plain constraint (the reported slack plus the margin), so a
-design at +100 ps or more met the shortened clock. Synthesis trades spare
-time for area, so most figures sit just above +100 ps. Every unit meets the
-target. spk_top misses it at +75 ps. Its worst path was the completion
-verdict queue of the receive stream engine into the DMA release count
-(-162 ps in the previous release). The queue now keeps its head in a register
-loaded a cycle ahead, and the latest path of the top is the receive GCM's
-issue count (`ks_issued_reg` through the keystream credit compare and back).
-spk_rx_stream, spk_dma and spk_top were synthesized on the previous
-release's RTL, before the split of spk_tdi, spk_tx_stream, spk_mmio,
-spk_msix_err, spk_rx_stream and spk_gcm into submodules, the reset of the
-GCM aligner's byte masks and the lower GHASH backlog limit of the small
-build's GCM input stage. The other figures come from older RTL, and
-spk_msix_err, spk_tx_stream, spk_tdi, spk_mmio and spk_gcm have changed
-since without a new run. Synthesis was not rerun in this release. Figures
-of repeated runs differ by tens of picoseconds.
+design at +100 ps or more met the shortened clock. The worst path is the
+first path of the layout estimate, which is the path the slack belongs to.
+Synthesis trades spare time for area, so most figures sit just above
++100 ps.
 
-| Design | Slack at 2,083 ps (ps) | Cells | Macros | Worst path |
-|---|---|---|---|---|
-| spk_gcm | +178 | 727,578 | 46 | GHASH schedule line to the GHASH sum |
-| spk_key_store | +124 | 58,538 | 92 | key load power register to the wide register |
-| spk_rx_parser | +132 | 9,455 | 0 | received data to the error flag register |
-| spk_rx_router | +101 | 18,088 | 0 | interface state input to the held completion data |
-| spk_rx_stream | +103 | 86,768 | 40 | router start flag input to the open tag of the beat decode |
-| spk_tx_stream | +153 | 107,644 | 26 | output FIFO write pointer to its bypass register |
-| spk_dma | +108 | 90,295 | 16 | verdict tag input to the release head |
-| spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory |
-| spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port |
-| spk_tdi | +336 | 10,660 | 0 | active flags to the fence register |
-| spk_apb | +804 | 2,321 | 0 | APB address to the key data register |
-| spk_msix_err | +111 | 94,392 | 12 | AER event kind to the AER log |
-| spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable |
-| spk_top, large build | +75 | 1,908,929 | 287 | receive GCM issue count through the keystream credit compare back to itself |
+Every figure of the table was measured on this release's RTL, after the
+split of spk_tdi, spk_tx_stream, spk_mmio, spk_msix_err, spk_rx_stream and
+spk_gcm into submodules, the reset of the GCM aligner's byte masks, the
+GHASH backlog limit of LANES + 2 and the router's configuration request
+queue of four entries. Every unit meets the target. spk_rx_router,
+spk_msix_err and spk_gcm gave figures that differ from their last runs,
+which were on older RTL. spk_tdi, spk_tx_stream, spk_mmio and spk_rx_stream,
+which were only split into submodules since their last runs, gave the same
+figures as before.
+
+spk_top misses the target at +52 ps. Its worst path now starts at the
+bypass select of the transmit engine's output FIFO and runs through the
+fence decision of the transmit port and the XOR of H into the tag of a
+discard TLP, to `m_tx_data`. The layout estimate of the top charges its
+clock tree (290 ps, against 240 ps in the unit run) to a path that ends at a
+port, and spk_tx_stream alone meets the target at +153 ps. The receive
+GCM's issue count, the worst path of the previous release's run (+75 ps), is
+no longer the worst. `make synth-top` took 321 s and at most 4.7 GB of
+memory.
+
+| Design | Slack at 2,083 ps (ps) | Cells | Macros | Worst path | Measured by |
+|---|---|---|---|---|---|
+| spk_gcm | +183 | 726,827 | 46 | GHASH schedule line to the GHASH sum | `make synth-spk_gcm` |
+| spk_key_store | +124 | 58,538 | 92 | key load power register to the wide register | `make synth-spk_key_store` |
+| spk_rx_parser | +132 | 9,455 | 0 | framing active flag to the error header register | `make synth-spk_rx_parser` |
+| spk_rx_router | +275 | 18,913 | 0 | parser header input to the busy function register of the input stage | `make synth-spk_rx_router` |
+| spk_rx_stream | +103 | 86,768 | 40 | skid register valid flag to the open tag of the beat decode | `make synth-spk_rx_stream` |
+| spk_tx_stream | +153 | 107,644 | 26 | MMIO completion valid input to the router completion ready output, port to port | `make synth-spk_tx_stream` |
+| spk_dma | +108 | 90,295 | 16 | completion lookup tag input to the release R beat count | `make synth-spk_dma` |
+| spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory | `make synth-spk_mmio` |
+| spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port | `make synth-spk_cfg` |
+| spk_tdi | +336 | 10,660 | 0 | active flags to the fence register | `make synth-spk_tdi` |
+| spk_apb | +804 | 2,321 | 0 | APB address to the key data register | `make synth-spk_apb` |
+| spk_msix_err | +110 | 94,182 | 12 | AER configuration access input to the AER log | `make synth-spk_msix_err` |
+| spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable | `make synth-spk_doe` |
+| spk_top, large build | +52 | 1,902,870 | 287 | transmit output FIFO bypass select through the fence decision and the discard tag XOR to `m_tx_data` | `make synth-top` |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
@@ -259,11 +269,13 @@ Missed targets:
 - Receive idle beats with 256-byte posted writes: 85.49%, because the
   64-bit MMIO master drains 8 bytes a cycle while posted writes arrive at 51
   (specification section 12.3).
-- Synthesis, after three attempts: spk_top of the large build at +75 ps
-  against the 100 ps margin. The completion verdict queue's path into the
-  DMA release count is closed, and the latest path is now the receive GCM's
-  issue count through the keystream credit compare back to itself. Every
-  unit meets the margin.
+- Synthesis: spk_top of the large build at +52 ps against the 100 ps
+  margin, on this release's RTL. Its worst path runs from the bypass select
+  of the transmit engine's output FIFO through the fence decision of the
+  transmit port to `m_tx_data`. Three earlier attempts closed the completion
+  verdict queue's path into the DMA release count, and the previous
+  release's run gave +75 ps on the receive GCM's issue count. Every unit
+  meets the margin.
 - `make pnr` fails, after three attempts at the small top: the small top
   with its two GCMs and its key store as hard macros was not laid out. Its
   last run placed every macro and built the power grid, and was stopped in
