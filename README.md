@@ -215,13 +215,20 @@ limit of the small build, and no layout was rerun in this release.
 | spk_top, small build | not laid out, stopped in global placement (228,868 cells, 77 RAM macros and the 3 blocks after synthesis) | | | | | | RTL to synthesized netlist equal | `make pnr-top_small` |
 
 The gate-level checks run the synthesized netlist of the small top in the
-event simulator. They ran on the previous release's RTL, before the splits
-into submodules, the reset of the GCM aligner's byte masks and the lower
-GHASH backlog limit, and were not rerun in this release.
+event simulator. Both ran on this release's RTL. Their netlists were made
+by the synthesis steps of `make pnr` alone (`build/pnr/top_small/synth/status`
+and `build/pnr/<layout>/synth/named.v` of gcm, gcm_rx and key_store_small),
+without layout or equivalence. The small top has 229,560 cells and 77 RAM
+macros, the small GCMs 523,301 (transmit) and 524,172 cells (receive) with 46
+register file macros each, and the small key store 56,880 cells and 138 RAM
+macros. The same stream sequence on the RTL in the event simulator, run once
+by hand with the testbench's file list and seed 14, gave the same 5,864
+checks, cycle count and latencies as the netlist. Verilator draws other
+traffic from that seed (6,137 checks in `make test-top-stream-small`).
 
 | Check | Netlist | Result | Measured by |
 |---|---|---|---|
-| top-stream-small sequence, seed 14 | small top (228,868 cells), GCMs and key store as RTL | 6,349 checks passed, 0 failed | `make test-top-stream-gate` |
+| top-stream-small sequence, seed 14 | small top (229,560 cells), GCMs and key store as RTL | 5,864 checks passed, 0 failed, in 3,549 cycles | `make test-top-stream-gate` |
 | Reset from unknown register values, then 200 idle cycles | small top with the netlists of both GCMs and the small key store | every control output known | `make test-top-reset-gate` |
 
 `make formal` gave the results below. Each proof runs at two functions, two
@@ -282,8 +289,8 @@ Missed targets:
   global placement. Its die is 1,087,419 µm² with standard cells at 5.6% of
   it, because the 40% utilisation counts the block abstracts. The small key
   store (now 138 RAM macros), both small GCMs and the large key store route
-  with no violation, and both gate-level checks pass on this release's
-  netlist.
+  with no violation, on earlier RTL. Both gate-level checks pass on
+  netlists synthesized from this release's RTL.
 
 Not yet built:
 
