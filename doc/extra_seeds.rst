@@ -100,3 +100,175 @@ matches an MWr to the write whose next TLP has its address and data, and an
 MRd to the read with its address and length, a required request ahead of an
 optional one. All three seeds pass with these changes, and no run showed a
 fault of the design.
+
+5 Seeds 7001 to 7100 with every event kind
+==========================================
+
+5.1 Runs
+--------
+
+The random test draws one event in each epoch after the first, from the
+kinds named by ``+random_kinds=``. These runs named all ten kinds at once,
+which no earlier run had done, with the argument below.
+
+.. code-block:: text
+
+   +random_kinds=tag_failure,counter_mismatch,locked_write,flr_locked,flr_unlocked,link_reset,mmio_slverr,ur_completion,ca_completion,rst
+
+Seeds 7001 to 7100 were run on each of top-random and top-random-2 in the
+large build and top-random-small in the small build, with a limit of
+1,950,000 cycles and otherwise the arguments of section 1. The simulators
+and the reference model were those of this release, unchanged.
+
+Note that top-random and top-random-2 are the same test and differ only in
+the seed of their make targets. At one seed the two runs gave the same
+output, line for line apart from wall time, for all 100 seeds.
+
+5.2 Results
+-----------
+
+The table below gives every run, with the cycle count printed at its end.
+Row n holds seed 7000 + n. Every run ended by itself with no failed check.
+
+=====  ==================  ==================  ==================
+n      top-random          top-random-2        top-random-small
+=====  ==================  ==================  ==================
+001    90,744 pass         90,744 pass         66,148 pass
+002    92,815 pass         92,815 pass         65,686 pass
+003    93,438 pass         93,438 pass         67,527 pass
+004    94,425 pass         94,425 pass         61,851 pass
+005    76,565 pass         76,565 pass         70,171 pass
+006    91,034 pass         91,034 pass         67,658 pass
+007    90,537 pass         90,537 pass         74,195 pass
+008    90,968 pass         90,968 pass         69,273 pass
+009    90,604 pass         90,604 pass         64,967 pass
+010    91,380 pass         91,380 pass         73,743 pass
+011    92,470 pass         92,470 pass         65,790 pass
+012    90,353 pass         90,353 pass         70,045 pass
+013    86,967 pass         86,967 pass         68,668 pass
+014    89,199 pass         89,199 pass         70,468 pass
+015    88,133 pass         88,133 pass         66,288 pass
+016    89,250 pass         89,250 pass         71,202 pass
+017    90,206 pass         90,206 pass         67,496 pass
+018    92,027 pass         92,027 pass         68,977 pass
+019    93,857 pass         93,857 pass         74,955 pass
+020    76,764 pass         76,764 pass         70,343 pass
+021    88,051 pass         88,051 pass         63,953 pass
+022    91,594 pass         91,594 pass         66,782 pass
+023    93,322 pass         93,322 pass         68,793 pass
+024    79,889 pass         79,889 pass         69,753 pass
+025    89,010 pass         89,010 pass         70,382 pass
+026    87,685 pass         87,685 pass         69,857 pass
+027    94,193 pass         94,193 pass         64,765 pass
+028    90,403 pass         90,403 pass         69,535 pass
+029    86,086 pass         86,086 pass         64,003 pass
+030    87,289 pass         87,289 pass         64,554 pass
+031    91,739 pass         91,739 pass         74,556 pass
+032    91,877 pass         91,877 pass         64,637 pass
+033    88,240 pass         88,240 pass         70,536 pass
+034    87,588 pass         87,588 pass         67,565 pass
+035    73,640 pass         73,640 pass         75,427 pass
+036    90,374 pass         90,374 pass         66,149 pass
+037    90,231 pass         90,231 pass         71,132 pass
+038    89,211 pass         89,211 pass         68,200 pass
+039    87,618 pass         87,618 pass         68,106 pass
+040    91,701 pass         91,701 pass         67,794 pass
+041    87,655 pass         87,655 pass         67,950 pass
+042    90,463 pass         90,463 pass         70,944 pass
+043    93,438 pass         93,438 pass         71,552 pass
+044    91,520 pass         91,520 pass         65,635 pass
+045    88,382 pass         88,382 pass         71,374 pass
+046    92,239 pass         92,239 pass         70,907 pass
+047    80,964 pass         80,964 pass         70,541 pass
+048    91,410 pass         91,410 pass         71,266 pass
+049    94,179 pass         94,179 pass         65,766 pass
+050    88,568 pass         88,568 pass         64,266 pass
+051    90,659 pass         90,659 pass         63,493 pass
+052    90,461 pass         90,461 pass         69,176 pass
+053    89,726 pass         89,726 pass         73,502 pass
+054    90,216 pass         90,216 pass         68,836 pass
+055    86,776 pass         86,776 pass         71,542 pass
+056    90,506 pass         90,506 pass         70,492 pass
+057    90,620 pass         90,620 pass         68,692 pass
+058    87,562 pass         87,562 pass         61,836 pass
+059    89,363 pass         89,363 pass         71,868 pass
+060    76,323 pass         76,323 pass         72,361 pass
+061    88,235 pass         88,235 pass         64,038 pass
+062    89,755 pass         89,755 pass         65,856 pass
+063    92,752 pass         92,752 pass         68,760 pass
+064    87,694 pass         87,694 pass         72,860 pass
+065    86,136 pass         86,136 pass         66,738 pass
+066    89,637 pass         89,637 pass         67,210 pass
+067    88,554 pass         88,554 pass         66,174 pass
+068    89,491 pass         89,491 pass         71,389 pass
+069    89,501 pass         89,501 pass         65,993 pass
+070    77,192 pass         77,192 pass         68,592 pass
+071    92,283 pass         92,283 pass         66,142 pass
+072    91,873 pass         91,873 pass         68,715 pass
+073    93,278 pass         93,278 pass         66,075 pass
+074    89,749 pass         89,749 pass         70,718 pass
+075    87,790 pass         87,790 pass         67,167 pass
+076    91,237 pass         91,237 pass         69,326 pass
+077    77,764 pass         77,764 pass         64,889 pass
+078    76,562 pass         76,562 pass         69,086 pass
+079    91,942 pass         91,942 pass         67,390 pass
+080    64,342 pass         64,342 pass         67,798 pass
+081    89,381 pass         89,381 pass         68,748 pass
+082    85,701 pass         85,701 pass         64,811 pass
+083    95,107 pass         95,107 pass         67,394 pass
+084    90,871 pass         90,871 pass         67,929 pass
+085    89,744 pass         89,744 pass         69,838 pass
+086    91,655 pass         91,655 pass         68,630 pass
+087    88,192 pass         88,192 pass         69,753 pass
+088    75,738 pass         75,738 pass         69,599 pass
+089    81,172 pass         81,172 pass         65,559 pass
+090    92,594 pass         92,594 pass         69,458 pass
+091    87,005 pass         87,005 pass         66,003 pass
+092    88,784 pass         88,784 pass         73,113 pass
+093    92,420 pass         92,420 pass         73,528 pass
+094    89,859 pass         89,859 pass         70,288 pass
+095    88,799 pass         88,799 pass         62,646 pass
+096    78,029 pass         78,029 pass         68,186 pass
+097    77,271 pass         77,271 pass         63,907 pass
+098    94,231 pass         94,231 pass         67,289 pass
+099    90,938 pass         90,938 pass         65,898 pass
+100    94,210 pass         94,210 pass         66,620 pass
+=====  ==================  ==================  ==================
+
+The events drawn over the 100 seeds of each build are counted below, with
+the number of runs that drew each kind at least once. A draw of
+``ur_completion`` or ``ca_completion`` is counted also when no read was
+waiting for a completion, and then sends nothing. The other kinds are counted
+only when they found a function to act on. ``link_reset`` and ``rst`` are
+drawn at most once per run.
+
+====================  ==============  ==============  ==================  ==================
+Kind                  top-random      top-random      top-random-small    top-random-small
+                      events          runs            events              runs
+====================  ==============  ==============  ==================  ==================
+``tag_failure``       268             94              323                 96
+``counter_mismatch``    287             98              333                 96
+``locked_write``      229             95              371                 100
+``flr_locked``        260             98              332                 97
+``flr_unlocked``      257             94              402                 99
+``link_reset``        92              92              94                  94
+``mmio_slverr``       254             95              341                 93
+``ur_completion``     299             97              387                 99
+``ca_completion``     286             94              337                 99
+``rst``               93              93              100                 100
+====================  ==============  ==============  ==================  ==================
+
+All ten kinds were drawn in the same run in 57 runs of top-random and 76
+runs of top-random-small. Cycle counts ranged from 64,342 to 95,107 in the
+large build and from 61,836 to 75,427 in the small build.
+
+5.3 Model and design
+--------------------
+
+No run failed, so no fault of the model or of the design was found and the
+model was not changed. The random test checks the outcome of these events
+at ``m_tx``, ``s_dma``, ``m_mmio``, IF_STATUS, STREAM_STATUS and IRQ_STATUS.
+It reads neither the Status register nor the AER capability, and the
+functions do not enable error messages, so the error logging that
+``mmio_slverr``, ``ur_completion`` and ``ca_completion`` cause is predicted by
+the model but not compared in these runs.
