@@ -628,9 +628,11 @@ found the cases below.
        (specification section 10.1).
      - ``make test-dma`` (relaxed_after_strict, with the posted-write count
        held at 4 and both completions after the fifth write, no R beat until
-       the count reaches 5). The model's host gives every completion of one
-       read the same Relaxed Ordering bit, so no top-level test reaches the
-       case.
+       the count reaches 5). The model's host draws Relaxed Ordering for each
+       completion, so the top-level tests that split reads also send a
+       relaxed completion after a strict one, and the model holds the read's
+       data behind the B responses that the strict one waits for
+       (``make test-top-random``, ``make test-top-random-small``).
    * - 2
      - The count of claimed completions waiting for their verdicts had a
        limit of 32 in both builds, set without counting the receive path. A

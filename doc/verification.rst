@@ -151,6 +151,14 @@ FLR with reads outstanding, completions after the      c_rx_flr_vf, c_error_flr 
 function is reassigned
 =====================================================  ==============================  ==========================
 
+The host model sets Relaxed Ordering on half of the completions that answer
+a DMA read and ID-based Ordering on a quarter, drawn for each completion, so
+the completions of one read mix them. The model holds the data of a read
+behind every posted write received before one of its completions without
+Relaxed Ordering, and ID-based Ordering does not lift that wait. Each test
+prints how many reads had a relaxed completion after a strict one and how
+many left on ``s_dma`` ahead of the B response of such a posted write.
+
 The receive sweeps and the full-rate test are shaped by the rules below.
 
 - top-rx-latency sends stream posted writes of every size from 4 to 256

@@ -594,6 +594,46 @@ def completion_status_rules():
     assert mrd["got"] == 256 and env.ep.cfg.aer[0].status == 1 << aer.POISON
 
 
+def read_behind_a_write(attrs):
+    """A 256-byte read whose four completions, with the given attributes,
+    arrive after a posted write whose B has not returned. Returns the failures
+    of releasing its data then, and the environment."""
+    env, mrd = one_read()
+    env.submit(env.mem_write(0, 0x100, bytes(8)))
+    for item, attr in zip(env.host_cpl[5], attrs):
+        item["tlp"].attr = attr
+    while env.host_cpl:
+        env.submit(env.host_cpl_pop())
+
+    def release():
+        for beat in range(4):
+            data = int.from_bytes(mrd["data"][64 * beat:64 * beat + 64], "little")
+            env.dma_r(3, data, 0, beat == 3)
+    quiet(release)
+    return env.failed, env
+
+
+@case
+def relaxed_ordering_of_each_completion():
+    # a strict completion keeps its read behind the write, whatever follows it
+    failed, env = read_behind_a_write((0, 2, 2, 2))
+    assert failed >= 1 and env.ordering_counts[3:] == [1, 1]
+    assert read_behind_a_write((2, 2, 2, 0))[0] >= 1
+    # ID-based Ordering alone does not lift the wait
+    assert read_behind_a_write((2, 4, 2, 2))[0] >= 1
+    failed, env = read_behind_a_write((2, 6, 3, 2))
+    assert failed == 0 and env.ordering_counts == [4, 4, 1, 0, 1]
+    # completions drawn by the host mix the bits within one read
+    env = Environment(Params("large"), 21)
+    mixed = 0
+    for tag in range(64):
+        env.queue_host_completions(tlps.mem_read(0, 0x4000, 512, tag), {
+            "addr": 0x4000, "len": 512, "data": bytes(512)}, 0, None)
+        bits = {int(item["tlp"].attr) & 2 for item in env.host_cpl[tag]}
+        mixed += len(bits) == 2
+    assert mixed > 16, mixed
+
+
 @case
 def other_types_and_messages():
     env = Environment(Params("large"), 3)

@@ -19,6 +19,8 @@ class Environment:
     def __init__(self, params, seed=1):
         self.p = params
         self.rng = random.Random(seed)
+        self.order_rng = random.Random(seed + 0x10000)
+        self.ordering_counts = [0, 0, 0, 0, 0]
         self.ep = Endpoint(params)
         self.now = 0
         self.passed = 0
@@ -1119,6 +1121,7 @@ class Environment:
             cpl = tlps.completion(HOST_RID, self.ep.cfg.rid(func), tlp.tag, tlps.CPL_SC,
                                   end - lo, lo & 0x7F, data)
             cpls.append({"tlp": cpl, "stream": protection})
+        self.draw_ordering(cpls)
         self.host_cpl[tlp.tag] = cpls
 
     def host_cpl_next(self, func=None):
@@ -1339,6 +1342,7 @@ class Environment:
             self.ep.cfg.funcs[func].status_err |= bit
             mrd["failed"] = mrd["ended"] = True
             return
+        self.ordering_arrived(mrd, tlp)
         if not int(tlp.attr) & 2:
             mrd["pseq"] = self.posted_delivered
             mrd["pseq_ident"] = disp.ident
@@ -1392,6 +1396,47 @@ class Environment:
         self.retire(mrd["tag"])
 
     # ------------------------------------------------------------------------
+    # Attributes of the host's completions
+    # ------------------------------------------------------------------------
+    def draw_ordering(self, cpls):
+        """Relaxed Ordering and ID-based Ordering drawn for each completion of a
+        read, so the completions of one read mix them. Only Relaxed Ordering
+        lets read data pass a posted write (section 10.1)."""
+        for item in cpls:
+            attr = 2 if self.order_rng.random() < 0.5 else 0
+            if self.order_rng.random() < 0.25:
+                attr |= 4
+            item["tlp"].attr = attr
+
+    def ordering_arrived(self, mrd, tlp):
+        counts = self.ordering_counts
+        counts[0] += 1
+        counts[1] += bool(int(tlp.attr) & 2)
+        counts[2] += bool(int(tlp.attr) & 4)
+        if not int(tlp.attr) & 2:
+            mrd["strict_seen"] = True
+        elif mrd.get("strict_seen") and not mrd.get("mixed"):
+            mrd["mixed"] = True
+            counts[3] += 1
+        mrd["posted_all"] = self.posted_delivered
+        mrd["posted_all_ident"] = mrd.get("last_ident", 0)
+
+    def ordering_released(self, mrd):
+        """Read data released ahead of the B of a posted write received before
+        one of its completions, which only Relaxed Ordering allows."""
+        dropped = sum(1 for e in self.mmio_writes if e.get("optional")
+                      and e["ident"] < mrd.get("posted_all_ident", 0))
+        if self.mmio_b_done + dropped < mrd.get("posted_all", 0):
+            self.ordering_counts[4] += 1
+
+    def ordering_summary(self):
+        counts = self.ordering_counts
+        if not counts[0]:
+            return ""
+        return ("host completions %d, relaxed %d, ID-based %d, reads with relaxed after "
+                "strict %d, reads released ahead of a posted write %d" % tuple(counts))
+
+    # ------------------------------------------------------------------------
     # DMA read data
     # ------------------------------------------------------------------------
     def dma_r(self, ident, data, resp, last):
@@ -1427,6 +1472,7 @@ class Environment:
                 off = lo - mrd["addr"]
                 if off < bb and not mrd.get("released") and "last_ident" in mrd:
                     mrd["released"] = True
+                    self.ordering_released(mrd)
                     # checked only in the sweep, where every read has an idle path
                     self.release_latency(mrd["last_ident"], self.now, "DMA read data",
                                          self.release_all)
@@ -1551,6 +1597,8 @@ class Environment:
             text.append("rx release min %d max %d over %d" % (min(rx), max(rx), len(rx)))
         if tx:
             text.append("tx min %d max %d over %d" % (min(tx), max(tx), len(tx)))
+        if self.ordering_summary():
+            text.append(self.ordering_summary())
         return ", ".join(text) if text else "no latency samples"
 
 

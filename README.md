@@ -308,9 +308,6 @@ Weaknesses found by tests, probes or reading the design:
 - The reference model lets a TLP taken at `m_tx` in the cycle that
   `link_reset` rises keep its old key set. The random test checks neither
   IRQ_STATUS bit 5, the AER registers nor DISCARD_COUNT.
-- Only the DMA unit test sends a read whose completions differ in Relaxed
-  Ordering, because the model's host gives every completion of a read the
-  same bit.
 - The count of completions awaiting their verdicts is sized from the receive
   path's stages (section 12.4) and checked by an assertion in simulation,
   not by a proof. The GCM latency it is derived from is a constant of the DMA
