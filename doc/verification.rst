@@ -159,6 +159,14 @@ Relaxed Ordering, and ID-based Ordering does not lift that wait. Each test
 prints how many reads had a relaxed completion after a strict one and how
 many left on ``s_dma`` ahead of the B response of such a posted write.
 
+When LOCK, STOP or UNLOCK is written, the model lists the TLPs of its
+function that were requested before. These are the MWrs of DMA writes whose
+last W beat was taken, MRds not yet sent, completions of host requests whose
+last beat was taken, and interrupt MWrs that the MSI-X unit decided to send.
+Each must leave ``m_tx`` by the cycle in which a CMD_STATUS read first shows
+the command ended, and a fenced one not sent by then must never leave. Each
+test prints how many waits were checked and how many TLPs they owed.
+
 The receive sweeps and the full-rate test are shaped by the rules below.
 
 - top-rx-latency sends stream posted writes of every size from 4 to 256

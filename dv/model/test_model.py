@@ -1013,6 +1013,80 @@ def lock_wait_ends_on_quiescence():
     bridge.env = None
 
 
+def locked_with(owe):
+    """LOCK of the PF on stream 1 issued at cycle 10 after owe(env) has
+    requested a TLP of it, and ended at cycle 50."""
+    from spk_model import bridge
+    env = Environment(Params("large"), 17)
+    bridge.env = env
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.make_key(direction, 1, sub, 0, 0x40)
+            env.key_loaded(direction, 1, sub, 0)
+    bridge._cmd(["8", "0", "1", "0"])
+    bridge._cmd(["1", "0", "1", "0"])
+    owed = owe(env)
+    env.now = 10
+    assert bridge._cmd(["2", "0", "0", "0"]) == "0"
+    env.now = 50
+    assert bridge._cmd_done([]) == "0" and env.ep.bound[0]
+    bridge.env = None
+    return env, owed
+
+
+def owe_config_read(env):
+    ident, _ = env.submit(env.cfg_read(0, 0))
+    env.rx_done(ident, 5)
+    return env.sent[ident]["disp"].completion
+
+
+@case
+def quiescence_of_transmit_and_msix():
+    # a completion of a read taken before LOCK leaves by the cycle of its end
+    env, cpl = locked_with(owe_config_read)
+    env.tx_tlp(tlps.pack(cpl), 48)
+    env.now = 60
+    assert not env.idle() and env.failed == 0
+
+    # one cycle later it was still queued at the end
+    env, cpl = locked_with(owe_config_read)
+    env.now = 51
+    quiet(lambda: env.tx_tlp(tlps.pack(cpl), 48))
+    assert env.failed == 1 and not env.pending
+
+    # a read whose last beat was not yet taken is not owed
+    env, cpl = locked_with(lambda env: env.sent[env.submit(env.cfg_read(0, 0))[0]]["disp"]
+                           .completion)
+    env.now = 51
+    env.tx_tlp(tlps.pack(cpl), 48)
+    assert env.failed == 0
+
+    # an interrupt MWr decided before LOCK must leave before its end
+    def owe_interrupt(env):
+        env.ep.cfg.funcs[0].msix_ctrl |= 0x8000
+        env.ep.cfg.msix[0].entries[3] = [0xFEE00000, 0, 0x33, 0]
+        from spk_model import bridge
+        assert bridge._msix(["0", "3"]) == "send"
+    env, _ = locked_with(owe_interrupt)
+    env.now = 51
+    assert quiet(env.idle) and env.failed == 1
+
+    # a fenced one may be dropped, but may not leave after the end
+    def owe_fenced_interrupt(env):
+        owe_interrupt(env)
+        env.ep.msix_out[0]["optional"] = True
+    env, _ = locked_with(owe_fenced_interrupt)
+    env.now = 51
+    assert env.idle() == [] and env.failed == 0
+    mwr = tlps.mem_write(0x0200, 0xFEE00000, (0x33).to_bytes(4, "little"))
+    key = env.ep.key(TX, 1, 0, 0)
+    quiet(lambda: env.tx_tlp(wire.seal(key, 1, 0, 0, 0x40, tlps.header_bytes(mwr),
+                                       bytes(mwr.data)), 52))
+    assert env.failed >= 1
+
+
 # ----------------------------------------------------------------------------
 # MSI-X, AER and DOE
 # ----------------------------------------------------------------------------

@@ -15,7 +15,9 @@ def _int(text):
 
 
 def _send(data, waiting=()):
+    env.msix_stamp(("model",))
     ident, credits = env.submit(data, waiting)
+    env.msix_stamp(("link", ident))
     return "%d %d %d %d %d %s" % (ident, credits["ph"], credits["pd"], credits["nph"],
                                   credits["npd"], bytes(data).hex())
 
@@ -301,7 +303,10 @@ def _tx_exhaust(args):
 
 def _msix(args):
     f, v = _int(args[0]), _int(args[1])
-    return env.ep.msix_request(f, v)
+    env.msix_stamp(("model",))
+    decision = env.ep.msix_request(f, v)
+    env.msix_stamp(("port",))
+    return decision
 
 
 def _doe_fw_rd(args):

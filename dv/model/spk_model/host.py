@@ -21,6 +21,9 @@ class Environment:
         self.rng = random.Random(seed)
         self.order_rng = random.Random(seed + 0x10000)
         self.ordering_counts = [0, 0, 0, 0, 0]
+        self.quiesce_ends = []
+        self.quiesce_gone = {}
+        self.quiesce_counts = [0, 0]
         self.ep = Endpoint(params)
         self.now = 0
         self.passed = 0
@@ -418,6 +421,7 @@ class Environment:
             "writes": [r for q in self.dma_writes.values() for r in q if r["func"] == f],
             "tags": [(tag, entry[1]) for tag, entry in self.dma_mrd_by_tag.items()
                      if entry[0]["func"] == f],
+            "owed": self.quiesce_owed(f),
         }
 
     def wait_ended(self, op, f, status):
@@ -442,6 +446,97 @@ class Environment:
             self.check(entry is None or entry[1] is not mrd,
                        "%s of function %d ended with read tag %#x outstanding"
                        % (names[op], f, tag))
+        self.quiesce_ended(names[op], f, work["owed"])
+
+    # ------------------------------------------------------------------------
+    # Transmit and MSI-X parts of quiescence
+    # ------------------------------------------------------------------------
+    def quiesce_owed(self, f):
+        """TLPs of f that were requested before its command was written: DMA
+        writes whose last W beat was taken, unsent MRds, completions of host
+        requests whose last beat was taken, and interrupt MWrs that the MSI-X
+        unit decided to send. Each must leave m_tx before the command ends."""
+        self.quiesce_settle()
+        owed = []
+        for record in self.dma_order.get("w", []):
+            if record["func"] == f and record["tlps"] and record["wlast"] is not None:
+                owed.append(("write", record))
+        for record in self.dma_order.get("r", []):
+            if record["func"] == f:
+                owed += [("read", mrd, record) for mrd in record["mrds"] if not mrd["sent"]]
+        for tag, entry in self.pending.items():
+            disp = entry.get("disp")
+            if disp is not None and disp.func == f and \
+                    self.sent.get(disp.ident, {}).get("last") is not None:
+                owed.append(("completion", entry, tag))
+        for entry in self.ep.msix_out:
+            since = entry.get("since", ("model",))
+            if entry["func"] == f and (
+                    since[0] != "link" or self.sent.get(since[1], {}).get("last") is not None):
+                owed.append(("msix", entry))
+        return owed
+
+    def msix_stamp(self, source):
+        """Where the interrupt MWrs decided since the last stamp came from: a
+        request taken on s_msix, a TLP sent to the block, or the model."""
+        for entry in self.ep.msix_out:
+            entry.setdefault("since", source)
+
+    def quiesce_item(self, item):
+        """Object, description, whether it has left, whether it must leave."""
+        kind, obj = item[0], item[1]
+        if kind == "write":
+            return (obj, "MWr of DMA write ID %d at %#x" % (obj["id"], obj["addr"]),
+                    not obj["tlps"], not obj.get("optional"))
+        if kind == "read":
+            return (obj, "MRd at %#x" % obj["addr"], obj["sent"],
+                    not item[2].get("lenient") and not obj["failed"])
+        if kind == "completion":
+            return (obj, "completion of tag %#x" % item[2], self.pending.get(item[2]) is not obj,
+                    not obj.get("may_drop"))
+        return (obj, "MSI-X MWr of vector %d" % obj["vector"],
+                not any(e is obj for e in self.ep.msix_out), not obj["optional"])
+
+    def quiesce_ended(self, name, f, owed):
+        """A TLP whose last beat is taken in the cycle that CMD_STATUS showed the
+        end may still be reported after it, so the owed TLPs are judged from the
+        next cycle on."""
+        self.quiesce_ends.append({"name": name, "func": f, "end": self.now,
+                                  "resets": self.resets, "owed": owed})
+        self.quiesce_counts[0] += 1
+        self.quiesce_counts[1] += len(owed)
+
+    def quiesce_settle(self):
+        ends, gone = self.quiesce_ends, self.quiesce_gone
+        if not ends:
+            return
+        for record in [r for r in ends if r["end"] < self.now]:
+            ends.remove(record)
+            if record["resets"] != self.resets:
+                continue
+            for item in record["owed"]:
+                obj, what, left, required = self.quiesce_item(item)
+                if left:
+                    continue
+                if required:
+                    self.check(False, "%s of function %d ended at cycle %d with its %s not sent"
+                               % (record["name"], record["func"], record["end"], what))
+                    continue
+                # A fenced TLP not sent by the end was discarded, so a later
+                # interrupt MWr of the vector is a new one
+                gone[id(obj)] = (obj, what, record)
+                if item[0] == "msix":
+                    self.ep.msix_out[:] = [e for e in self.ep.msix_out if e is not obj]
+
+    def quiesce_left(self, obj):
+        """A TLP requested before LOCK, STOP or UNLOCK of its function that
+        leaves m_tx after the command has ended."""
+        gone = self.quiesce_gone
+        if id(obj) not in gone or gone[id(obj)][0] is not obj:
+            return
+        _, what, record = gone.pop(id(obj))
+        self.check(False, "%s of function %d left m_tx at cycle %d, after %s ended at cycle %d"
+                   % (what, record["func"], self.now, record["name"], record["end"]))
 
     def release_latency(self, ident, cycle, what, checked=True):
         entry = self.sent.get(ident)
@@ -525,6 +620,7 @@ class Environment:
     def tx_tlp(self, data, cycle):
         """Scoreboard of one TLP seen at m_tx."""
         self.tx_count += 1
+        self.quiesce_settle()
         data = bytes(data)
         prefix = wire.parse_prefix(data)
         discard = False
@@ -586,6 +682,7 @@ class Environment:
             return
         if not self.check(entry is not None, "completion with unknown tag %#x" % tlp.tag):
             return
+        self.quiesce_left(entry)
         if entry["kind"] == "single":
             expect = entry["expect"]
             if entry.get("may_abort") and tlp.status == tlps.CPL_CA:
@@ -937,6 +1034,7 @@ class Environment:
         heads.sort(key=lambda record: (record["tlps"][0][1] != data, bool(record.get("optional"))))
         if heads:
             record = heads[0]
+            self.quiesce_left(record)
             addr, expect = record["tlps"].pop(0)
             self.check(data == expect, "MWr data at %#x differs" % addr)
             self.check(int(tlp.attr) == 0 and int(tlp.tc) == 0,
@@ -962,6 +1060,7 @@ class Environment:
             if record["func"] == func and record.get("optional"):
                 for index, (addr, expect) in enumerate(record["tlps"]):
                     if addr == tlp.address:
+                        self.quiesce_left(record)
                         del record["tlps"][index]
                         return
         if self.tolerated():
@@ -977,6 +1076,7 @@ class Environment:
             return False
         exact = [e for e in match if e["addr"] is not None]
         entry = (exact or match)[0]
+        self.quiesce_left(entry)
         out.remove(entry)
         data = int.from_bytes(bytes(tlp.data)[:4], "little")
         if entry["data"] is not None:
@@ -1053,6 +1153,7 @@ class Environment:
         heads.sort(key=lambda head: (head[1]["len"] != nbytes, bool(head[0].get("lenient"))))
         if heads:
             record, mrd = heads[0]
+            self.quiesce_left(mrd)
             mrd["sent"] = True
             self.check(nbytes == mrd["len"], "MRd of %d bytes, expected %d"
                        % (nbytes, mrd["len"]))
@@ -1091,6 +1192,7 @@ class Environment:
         for record in self.dma_order.get("r", []):
             for mrd in record["mrds"]:
                 if record["func"] == func and not mrd["sent"] and mrd["addr"] == tlp.address:
+                    self.quiesce_left(mrd)
                     mrd["sent"] = True
                     mrd["failed"] = True
                     return
@@ -1534,6 +1636,7 @@ class Environment:
     # ------------------------------------------------------------------------
     def idle(self):
         """Nothing left that the block still owes."""
+        self.quiesce_settle()
         left = []
         writes = [e for e in self.mmio_writes if not e.get("optional")]
         reads = [e for e in self.mmio_reads if not e.get("optional")]
@@ -1599,6 +1702,8 @@ class Environment:
             text.append("tx min %d max %d over %d" % (min(tx), max(tx), len(tx)))
         if self.ordering_summary():
             text.append(self.ordering_summary())
+        if self.quiesce_counts[0]:
+            text.append("waits checked %d with %d TLPs owed" % tuple(self.quiesce_counts))
         return ", ".join(text) if text else "no latency samples"
 
 

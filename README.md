@@ -298,9 +298,14 @@ Weaknesses found by tests, probes or reading the design:
   the random test allows an UNLOCK after a stream failure to wait up to two
   completion timeouts.
 - The reference model checks that LOCK, STOP and UNLOCK end only after the
-  DMA transactions and read tags that their function had open when the
-  command was issued have finished. It does not check the transmit queue and
-  MSI-X parts of quiescence (section 6.2).
+  DMA transactions, read tags and TLPs that their function had open when the
+  command was issued have finished, and that none of those TLPs leaves `m_tx`
+  later (section 6.2). It judges the end by the CMD_STATUS poll that first
+  sees busy low, which can come a few cycles after the end, so a late TLP
+  within those cycles is not caught. A request taken in the few cycles
+  between the model's command call and the CMD write is not counted, and
+  the part of quiescence that is not seen at the ports (MSI-X table writes
+  not yet applied) is not checked.
 - A completion with an error status or poison in the first 4 cycles of the
   fence of an Initiate FLR write may be logged or dropped, because the router
   holds only a completion behind a write that causes ERROR (section 8.2), so
