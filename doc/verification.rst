@@ -167,6 +167,12 @@ Each must leave ``m_tx`` by the cycle in which a CMD_STATUS read first shows
 the command ended, and a fenced one not sent by then must never leave. Each
 test prints how many waits were checked and how many TLPs they owed.
 
+A transmitted TLP whose last beat is taken at the edge at which the
+testbench raises ``link_reset`` is checked against the key sets from before
+the reset. From the next edge on, a stream TLP that opens under a key loaded
+before the reset is an error, because the reset zeroizes every key and
+discards the transmit queues.
+
 The receive sweeps and the full-rate test are shaped by the rules below.
 
 - top-rx-latency sends stream posted writes of every size from 4 to 256

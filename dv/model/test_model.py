@@ -1087,6 +1087,40 @@ def quiescence_of_transmit_and_msix():
     assert env.failed >= 1
 
 
+@case
+def transmit_keys_at_link_reset():
+    from spk_model import bridge
+    env = Environment(Params("large"), 19)
+    bridge.env = env
+    for key_set in (0, 1):
+        for direction in (RX, TX):
+            for sub in range(3):
+                env.make_key(direction, 1, sub, key_set, 0x80)
+                env.key_loaded(direction, 1, sub, key_set)
+    bridge._cmd(["8", "0", "1", "0"])
+    bridge._cmd(["10", "0", "1", "1"])
+    key = env.ep.key(TX, 1, 0, 1)
+    mwr = tlps.mem_write(0x0200, 0x4000, bytes(16))
+
+    def sealed(counter):
+        data = wire.seal(key, 1, 0, 1, counter, tlps.header_bytes(mwr), bytes(16))
+        return data, wire.parse_prefix(data)
+
+    env.now = 100
+    bridge._link_reset([])
+    bridge.env = None
+    # taken at the edge at which link_reset was raised, under the set from before it
+    env.tx_seal(*sealed(0x80))
+    env.tx_key_set_check(sealed(0x80)[1])
+    assert env.failed == 0
+    # one cycle later the key is zeroized and the set is back to 0
+    env.now = 101
+    quiet(lambda: env.tx_seal(*sealed(0x81)))
+    assert env.failed == 1
+    quiet(lambda: env.tx_key_set_check(sealed(0x81)[1]))
+    assert env.failed == 2
+
+
 # ----------------------------------------------------------------------------
 # MSI-X, AER and DOE
 # ----------------------------------------------------------------------------

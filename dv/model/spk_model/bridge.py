@@ -257,6 +257,7 @@ def _cpl_cuts(args):
 
 def _link_reset(args):
     env.link_reset_at = env.now
+    env.tx_keys_reset()
     env.ep.link_reset()
     for s in range(env.p.stream_n):
         env.stream_cleared(s)

@@ -156,6 +156,7 @@ class Environment:
         if not self.check(opened is not None, "tx tag failure on stream %d sub %d set %d "
                           "counter %#x" % (s, sub, ks, counter)):
             return None
+        self.tx_key_zeroized(opened, s, sub, ks)
         age = len(gens) - 1 - gens.index(opened)
         self.check(counter == opened["next"],
                    "tx counter on stream %d sub %d set %d is %#x, expected %#x (key %d loads old)"
@@ -184,18 +185,35 @@ class Environment:
             self.switch.pop((s, sub), None)
 
     def tx_key_set_check(self, prefix):
-        # A beat taken at m_tx by the edge at which link_reset is first seen
-        # left under the key set it had before the reset cleared it
-        if self.now <= getattr(self, "link_reset_at", -2) + 1:
-            return
         s, sub, ks = prefix["stream"], prefix["sub"], prefix["key_set"]
-        current = self.ep.tx_set[s]
-        pending = self.switch.get((s, sub))
+        current, switch = self.ep.tx_set[s], self.switch
+        # The last beat of a TLP taken at the edge at which the testbench raises
+        # link_reset can be reported after the model's reset, and the TLP left
+        # under the key sets from before it
+        if self.now == getattr(self, "link_reset_at", None):
+            current, switch = self.sets_before_reset[0][s], dict(self.sets_before_reset[1])
+        pending = switch.get((s, sub))
         if ks == current:
-            self.switch.pop((s, sub), None)
+            switch.pop((s, sub), None)
         else:
             self.check(pending is not None and ks == pending[0],
                        "tx key set %d on stream %d sub %d, current set %d" % (ks, s, sub, current))
+
+    def tx_keys_reset(self):
+        """link_reset zeroizes every key and discards the transmit queues, and
+        m_tx_valid is low while it is asserted. A TLP whose last beat is taken
+        after the edge at which it was raised therefore never opens under a key
+        loaded before it."""
+        self.sets_before_reset = (list(self.ep.tx_set), dict(self.switch))
+        for gens in self.tx_gens.values():
+            for gen in gens:
+                gen.setdefault("zeroized_at", self.now)
+
+    def tx_key_zeroized(self, gen, s, sub, ks):
+        reset_at = gen.get("zeroized_at")
+        self.check(reset_at is None or self.now <= reset_at,
+                   "tx TLP on stream %d sub %d set %d left at cycle %d under a key zeroized "
+                   "by link_reset at cycle %d" % (s, sub, ks, self.now, reset_at or 0))
 
     def tx_stream_failed(self, s, cause):
         """The transmitter failed stream s (for example on a key found invalid),

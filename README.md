@@ -310,9 +310,15 @@ Weaknesses found by tests, probes or reading the design:
   fence of an Initiate FLR write may be logged or dropped, because the router
   holds only a completion behind a write that causes ERROR (section 8.2), so
   the model leaves that function's AER registers unchecked after one.
-- The reference model lets a TLP taken at `m_tx` in the cycle that
-  `link_reset` rises keep its old key set. The random test checks neither
-  IRQ_STATUS bit 5, the AER registers nor DISCARD_COUNT.
+- The random test checks neither IRQ_STATUS bit 5, the AER registers nor
+  DISCARD_COUNT.
+- The controller model ignores an `m_tx` beat taken at the first edge at
+  which `link_reset` is high, because the reset checker allows `m_tx_valid`
+  one cycle into a reset, so the TLP that such a beat ends is not checked.
+  For 400 cycles after a reset the reference model also lets an unexpected
+  clear MWr, MRd or completion pass. A stream TLP under a key loaded before
+  `link_reset` is an error from the edge after the one at which the
+  testbench raised it.
 - The count of completions awaiting their verdicts is sized from the receive
   path's stages (section 12.4) and checked by an assertion in simulation,
   not by a proof. The GCM latency it is derived from is a constant of the DMA
