@@ -1088,6 +1088,23 @@ def quiescence_of_transmit_and_msix():
 
 
 @case
+def read_ended_by_a_fence_before_its_mrd():
+    # STOP ends the read on AXI, its MRd drains later, and the tag retires
+    # when the dropped completion's bytes arrive
+    env = Environment(Params("large"), 23)
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    env.dma_read(3, 0, 0x4000, 1)
+    env.ep.fence[0] = True
+    env.function_fenced(0)
+    env.dma_r(3, 0, 2, 1)
+    env.tx_mrd(tlps.mem_read(0, 0x4000, 64, 5), 0, None, 10)
+    env.submit(env.host_cpl_pop())
+    assert env.sent[0]["disp"].reason == "fenced"
+    assert 5 not in env.dma_mrd_by_tag and env.failed == 0
+
+
+@case
 def transmit_keys_at_link_reset():
     from spk_model import bridge
     env = Environment(Params("large"), 19)

@@ -1050,6 +1050,9 @@ class Environment:
         heads = [record for record in self.dma_order.get("w", [])
                  if record["func"] == func and record["tlps"] and record["tlps"][0][0] == tlp.address]
         heads.sort(key=lambda record: (record["tlps"][0][1] != data, bool(record.get("optional"))))
+        # a write that its function's command should have drained matches last
+        heads.sort(key=lambda record: (record["tlps"][0][1] != data,
+                                       id(record) in self.quiesce_gone))
         if heads:
             record = heads[0]
             self.quiesce_left(record)
@@ -1169,6 +1172,7 @@ class Environment:
         heads = [(record, mrd) for record in self.dma_order.get("r", []) if record["func"] == func
                  for mrd in record["mrds"] if not mrd["sent"] and mrd["addr"] == tlp.address]
         heads.sort(key=lambda head: (head[1]["len"] != nbytes, bool(head[0].get("lenient"))))
+        heads.sort(key=lambda head: (head[1]["len"] != nbytes, id(head[1]) in self.quiesce_gone))
         if heads:
             record, mrd = heads[0]
             self.quiesce_left(mrd)
@@ -1195,6 +1199,7 @@ class Environment:
             mrd["data"] = bytes(self.host_byte(mrd["addr"] + i)
                                 for i in range(mrd["len"]))
             self.dma_mrd_by_tag[tlp.tag] = (record, mrd)
+            self.r_left_before_mrd(record, mrd)
             self.queue_host_completions(tlp, mrd, func, protection)
             return
         if self.tolerated() or any(r["func"] == func and r.get("lenient")
@@ -1507,6 +1512,13 @@ class Environment:
             self.failed_retired.add(tag)
             self.failed_retirements += 1
         self.note("tag %#x retired%s" % (tag, " after failure" if mrd.get("failed") else ""))
+
+    def r_left_before_mrd(self, record, mrd):
+        """A fence can end a read on AXI with SLVERR while its MRd still waits
+        at m_tx, and STOP lets that MRd drain, so its tag then waits only for
+        its bytes."""
+        if record["next_beat"] * self.p.bus_bytes >= mrd["addr"] + mrd["len"] - record["addr"]:
+            mrd["r_done"] = True
 
     def r_done(self, mrd):
         """The R beats of an MRd have left."""
