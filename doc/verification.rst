@@ -82,6 +82,9 @@ top-mmio-clear, top-mmio-small                 Clear host MMIO writes and reads
 top-dma-clear                                  Clear DMA writes and reads
 top-stream, top-stream-small, top-stream-sim   Encrypted traffic on a stream in both directions
 top-lock-drain, top-lock-wait                  LOCK and its wait for quiescence under traffic
+top-quiesce-tx, top-quiesce-tx-small           LOCK, STOP and UNLOCK from CONFIG_LOCKED and from ERROR
+                                               with the function's completions, interrupt and DMA
+                                               TLPs held at ``m_tx``
 top-forge                                      Tag failures, forged and replayed TLPs
 top-reset, top-link-reset                      ``rst`` and ``link_reset`` under traffic, first access
 top-link-reset-axi                             ``link_reset`` with AXI bursts open, first access

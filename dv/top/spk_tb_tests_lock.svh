@@ -416,3 +416,71 @@ task automatic test_lock_wait();
   wait_idle();
   check_if_status(vf);
 endtask
+
+// ----------------------------------------------------------------------------
+// LOCK, STOP and UNLOCK with TLPs of the function held at m_tx
+// ----------------------------------------------------------------------------
+// Requests of the function, each of which leaves one TLP or more on m_tx
+task automatic queue_function_tlps(input int func, input string prot, input int vector,
+                                   input bit dma);
+  host($sformatf("cfg_rd %0d 0", func));
+  mmio_read(func, 8, prot);
+  msix_request(func, vector);
+  if (dma) begin
+    dma_write(func, 2);
+    dma_read(func, 1);
+  end
+endtask
+
+// The command must wait while the TLPs are held, and the model checks that
+// each of them left before the command ended
+task automatic command_over_held_tlps(input int op, input int func, input string what);
+  wait_cycles(300);
+  fw_cmd_issue(op, func);
+  wait_cycles(100);
+  check_cmd_busy($sformatf("%s with TLPs of function %0d held at m_tx", what, func));
+  u_link.tx_ready_pct = 50;
+  fw_cmd_wait();
+  wait_idle();
+  u_link.tx_ready_pct = 100;
+  check_if_status(func);
+endtask
+
+task automatic test_quiesce_tx();
+  int vf;
+  vf = 3;
+  enumerate(6);
+  stream_up(1);
+  for (int v = 0; v < 4; v++) msix_entry(vf, v, 0);
+  msix_control(vf, 1, 0);
+  msix_settle();
+  void'(py("set latency_check 0"));
+
+  // LOCK from CONFIG_UNLOCKED, clear TLPs queued
+  fw_cmd(OP_BIND, vf, 1);
+  u_link.tx_ready_pct = 0;
+  queue_function_tlps(vf, "c", 0, 1);
+  command_over_held_tlps(OP_LOCK, vf, "LOCK");
+
+  // STOP from RUN, stream TLPs queued
+  fw_cmd(OP_START, vf);
+  u_link.tx_ready_pct = 0;
+  queue_function_tlps(vf, "o", 1, 1);
+  command_over_held_tlps(OP_STOP, vf, "STOP");
+
+  // UNLOCK from CONFIG_LOCKED, where memory requests get UR on the stream
+  fw_cmd(OP_BIND, vf, 1);
+  fw_cmd(OP_LOCK, vf);
+  u_link.tx_ready_pct = 0;
+  queue_function_tlps(vf, "o", 2, 0);
+  command_over_held_tlps(OP_UNLOCK, vf, "UNLOCK");
+
+  // UNLOCK from ERROR, entered while the TLPs are held
+  bring_up(vf, 1);
+  u_link.tx_ready_pct = 0;
+  queue_function_tlps(vf, "o", 3, 0);
+  wait_cycles(300);
+  fw_cmd(OP_FAIL, vf);
+  command_over_held_tlps(OP_UNLOCK, vf, "UNLOCK from ERROR");
+  check_stream_status(1);
+endtask

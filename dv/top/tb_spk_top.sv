@@ -738,7 +738,8 @@ module tb;
         return GROUP_KEYS;
       "top-random", "top-random-2", "top-random-small": return GROUP_RANDOM;
       "top-keyset-beat", "top-lock-beat", "top-tag-fail", "top-counter-queue",
-          "top-flr-reassign", "top-fence-write", "top-lock-wait":
+          "top-flr-reassign", "top-fence-write", "top-lock-wait", "top-quiesce-tx",
+          "top-quiesce-tx-small":
         return GROUP_LOCK;
       "top-fence-error", "top-fence-flr", "top-fence-stop", "top-fence-flr-error",
           "top-fence-pf-reset", "top-fence-vf-disable":
@@ -821,6 +822,7 @@ module tb;
             "top-flr-reassign": test_flr_reassign();
             "top-fence-write": test_fence_write();
             "top-lock-wait": test_lock_wait();
+            "top-quiesce-tx", "top-quiesce-tx-small": test_quiesce_tx();
           endcase
         join
       GROUP_FENCE:

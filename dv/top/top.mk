@@ -117,6 +117,8 @@ TOP_CASES += \
     top-flr-reassign:large:45:300000 \
     top-fence-write:large:46:12000 \
     top-lock-wait:large:49:13000 \
+    top-quiesce-tx:large:87:14000 \
+    top-quiesce-tx-small:small:88:14000 \
     top-rx-latency:large:47:120000 \
     top-cpl-split:large:50:90000 \
     top-rx-latency-small:small:48:100000
