@@ -100,3 +100,29 @@ matches an MWr to the write whose next TLP has its address and data, and an
 MRd to the read with its address and length, a required request ahead of an
 optional one. All three seeds pass with these changes, and no run showed a
 fault of the design.
+
+5 Seeds 7001 to 7010 with the stricter model
+============================================
+
+After the model drew Relaxed Ordering and ID-based Ordering for each host
+completion and began to check the transmit and MSI-X parts of quiescence
+and the transmit keys at ``link_reset``, top-random and top-random-small
+were run on ten more seeds, with the limits of section 1. Both simulators
+were built from this release's RTL and the testbench that adds
+top-quiesce-tx. The table below gives the cycle count printed at the end of
+each run. Every run passes, and none showed a fault of the design.
+
+====  ==================  ==================
+Seed  top-random          top-random-small
+====  ==================  ==================
+7001  73,643 pass         57,175 pass
+7002  73,515 pass         58,317 pass
+7003  72,059 pass         56,163 pass
+7004  72,549 pass         58,315 pass
+7005  72,776 pass         57,350 pass
+7006  72,550 pass         60,507 pass
+7007  71,825 pass         57,032 pass
+7008  72,901 pass         57,046 pass
+7009  73,024 pass         54,912 pass
+7010  71,482 pass         57,533 pass
+====  ==================  ==================

@@ -345,6 +345,9 @@ Weaknesses found by tests, probes or reading the design:
   MWr to an earlier write of the same address that a fence had dropped, and
   seed 5015 matched an MRd to an earlier read of the same address that was
   taken while a fence was settling and never left.
+  Seeds 7001 to 7010 of top-random and top-random-small, 20 runs, also
+  pass with the model's per-completion ordering, quiescence and
+  `link_reset` key checks.
 - The reference model accepts a DMA request of a function either taken or
   refused while a fence that a received TLP raises is still on its way, and
   for a fence from a stream failure that window is not bounded by the
