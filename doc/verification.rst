@@ -82,6 +82,9 @@ top-mmio-clear, top-mmio-small                 Clear host MMIO writes and reads
 top-dma-clear                                  Clear DMA writes and reads
 top-stream, top-stream-small, top-stream-sim   Encrypted traffic on a stream in both directions
 top-lock-drain, top-lock-wait                  LOCK and its wait for quiescence under traffic
+top-quiesce-tx, top-quiesce-tx-small           LOCK, STOP and UNLOCK from CONFIG_LOCKED and from ERROR
+                                               with the function's completions, interrupt and DMA
+                                               TLPs held at ``m_tx``
 top-forge                                      Tag failures, forged and replayed TLPs
 top-reset, top-link-reset                      ``rst`` and ``link_reset`` under traffic, first access
 top-link-reset-axi                             ``link_reset`` with AXI bursts open, first access
@@ -150,6 +153,28 @@ Counter at its maximum                                 c_rx_counter_max,        
 FLR with reads outstanding, completions after the      c_rx_flr_vf, c_error_flr        top-flr-reassign
 function is reassigned
 =====================================================  ==============================  ==========================
+
+The host model sets Relaxed Ordering on half of the completions that answer
+a DMA read and ID-based Ordering on a quarter, drawn for each completion, so
+the completions of one read mix them. The model holds the data of a read
+behind every posted write received before one of its completions without
+Relaxed Ordering, and ID-based Ordering does not lift that wait. Each test
+prints how many reads had a relaxed completion after a strict one and how
+many left on ``s_dma`` ahead of the B response of such a posted write.
+
+When LOCK, STOP or UNLOCK is written, the model lists the TLPs of its
+function that were requested before. These are the MWrs of DMA writes whose
+last W beat was taken, MRds not yet sent, completions of host requests whose
+last beat was taken, and interrupt MWrs that the MSI-X unit decided to send.
+Each must leave ``m_tx`` by the cycle in which a CMD_STATUS read first shows
+the command ended, and a fenced one not sent by then must never leave. Each
+test prints how many waits were checked and how many TLPs they owed.
+
+A transmitted TLP whose last beat is taken at the edge at which the
+testbench raises ``link_reset`` is checked against the key sets from before
+the reset. From the next edge on, a stream TLP that opens under a key loaded
+before the reset is an error, because the reset zeroizes every key and
+discards the transmit queues.
 
 The receive sweeps and the full-rate test are shaped by the rules below.
 

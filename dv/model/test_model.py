@@ -594,6 +594,46 @@ def completion_status_rules():
     assert mrd["got"] == 256 and env.ep.cfg.aer[0].status == 1 << aer.POISON
 
 
+def read_behind_a_write(attrs):
+    """A 256-byte read whose four completions, with the given attributes,
+    arrive after a posted write whose B has not returned. Returns the failures
+    of releasing its data then, and the environment."""
+    env, mrd = one_read()
+    env.submit(env.mem_write(0, 0x100, bytes(8)))
+    for item, attr in zip(env.host_cpl[5], attrs):
+        item["tlp"].attr = attr
+    while env.host_cpl:
+        env.submit(env.host_cpl_pop())
+
+    def release():
+        for beat in range(4):
+            data = int.from_bytes(mrd["data"][64 * beat:64 * beat + 64], "little")
+            env.dma_r(3, data, 0, beat == 3)
+    quiet(release)
+    return env.failed, env
+
+
+@case
+def relaxed_ordering_of_each_completion():
+    # a strict completion keeps its read behind the write, whatever follows it
+    failed, env = read_behind_a_write((0, 2, 2, 2))
+    assert failed >= 1 and env.ordering_counts[3:] == [1, 1]
+    assert read_behind_a_write((2, 2, 2, 0))[0] >= 1
+    # ID-based Ordering alone does not lift the wait
+    assert read_behind_a_write((2, 4, 2, 2))[0] >= 1
+    failed, env = read_behind_a_write((2, 6, 3, 2))
+    assert failed == 0 and env.ordering_counts == [4, 4, 1, 0, 1]
+    # completions drawn by the host mix the bits within one read
+    env = Environment(Params("large"), 21)
+    mixed = 0
+    for tag in range(64):
+        env.queue_host_completions(tlps.mem_read(0, 0x4000, 512, tag), {
+            "addr": 0x4000, "len": 512, "data": bytes(512)}, 0, None)
+        bits = {int(item["tlp"].attr) & 2 for item in env.host_cpl[tag]}
+        mixed += len(bits) == 2
+    assert mixed > 16, mixed
+
+
 @case
 def other_types_and_messages():
     env = Environment(Params("large"), 3)
@@ -971,6 +1011,131 @@ def lock_wait_ends_on_quiescence():
     assert bridge._cmd_done([]) == "0" and env.failed == 0
     assert env.ep.state[0] == 0 and not env.ep.fence[0] and 0 not in env.fence_cycle
     bridge.env = None
+
+
+def locked_with(owe):
+    """LOCK of the PF on stream 1 issued at cycle 10 after owe(env) has
+    requested a TLP of it, and ended at cycle 50."""
+    from spk_model import bridge
+    env = Environment(Params("large"), 17)
+    bridge.env = env
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.make_key(direction, 1, sub, 0, 0x40)
+            env.key_loaded(direction, 1, sub, 0)
+    bridge._cmd(["8", "0", "1", "0"])
+    bridge._cmd(["1", "0", "1", "0"])
+    owed = owe(env)
+    env.now = 10
+    assert bridge._cmd(["2", "0", "0", "0"]) == "0"
+    env.now = 50
+    assert bridge._cmd_done([]) == "0" and env.ep.bound[0]
+    bridge.env = None
+    return env, owed
+
+
+def owe_config_read(env):
+    ident, _ = env.submit(env.cfg_read(0, 0))
+    env.rx_done(ident, 5)
+    return env.sent[ident]["disp"].completion
+
+
+@case
+def quiescence_of_transmit_and_msix():
+    # a completion of a read taken before LOCK leaves by the cycle of its end
+    env, cpl = locked_with(owe_config_read)
+    env.tx_tlp(tlps.pack(cpl), 48)
+    env.now = 60
+    assert not env.idle() and env.failed == 0
+
+    # one cycle later it was still queued at the end
+    env, cpl = locked_with(owe_config_read)
+    env.now = 51
+    quiet(lambda: env.tx_tlp(tlps.pack(cpl), 48))
+    assert env.failed == 1 and not env.pending
+
+    # a read whose last beat was not yet taken is not owed
+    env, cpl = locked_with(lambda env: env.sent[env.submit(env.cfg_read(0, 0))[0]]["disp"]
+                           .completion)
+    env.now = 51
+    env.tx_tlp(tlps.pack(cpl), 48)
+    assert env.failed == 0
+
+    # an interrupt MWr decided before LOCK must leave before its end
+    def owe_interrupt(env):
+        env.ep.cfg.funcs[0].msix_ctrl |= 0x8000
+        env.ep.cfg.msix[0].entries[3] = [0xFEE00000, 0, 0x33, 0]
+        from spk_model import bridge
+        assert bridge._msix(["0", "3"]) == "send"
+    env, _ = locked_with(owe_interrupt)
+    env.now = 51
+    assert quiet(env.idle) and env.failed == 1
+
+    # a fenced one may be dropped, but may not leave after the end
+    def owe_fenced_interrupt(env):
+        owe_interrupt(env)
+        env.ep.msix_out[0]["optional"] = True
+    env, _ = locked_with(owe_fenced_interrupt)
+    env.now = 51
+    assert env.idle() == [] and env.failed == 0
+    mwr = tlps.mem_write(0x0200, 0xFEE00000, (0x33).to_bytes(4, "little"))
+    key = env.ep.key(TX, 1, 0, 0)
+    quiet(lambda: env.tx_tlp(wire.seal(key, 1, 0, 0, 0x40, tlps.header_bytes(mwr),
+                                       bytes(mwr.data)), 52))
+    assert env.failed >= 1
+
+
+@case
+def read_ended_by_a_fence_before_its_mrd():
+    # STOP ends the read on AXI, its MRd drains later, and the tag retires
+    # when the dropped completion's bytes arrive
+    env = Environment(Params("large"), 23)
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    env.dma_read(3, 0, 0x4000, 1)
+    env.ep.fence[0] = True
+    env.function_fenced(0)
+    env.dma_r(3, 0, 2, 1)
+    env.tx_mrd(tlps.mem_read(0, 0x4000, 64, 5), 0, None, 10)
+    env.submit(env.host_cpl_pop())
+    assert env.sent[0]["disp"].reason == "fenced"
+    assert 5 not in env.dma_mrd_by_tag and env.failed == 0
+
+
+@case
+def transmit_keys_at_link_reset():
+    from spk_model import bridge
+    env = Environment(Params("large"), 19)
+    bridge.env = env
+    for key_set in (0, 1):
+        for direction in (RX, TX):
+            for sub in range(3):
+                env.make_key(direction, 1, sub, key_set, 0x80)
+                env.key_loaded(direction, 1, sub, key_set)
+    bridge._cmd(["8", "0", "1", "0"])
+    bridge._cmd(["10", "0", "1", "1"])
+    key = env.ep.key(TX, 1, 0, 1)
+    mwr = tlps.mem_write(0x0200, 0x4000, bytes(16))
+
+    def sealed(counter):
+        data = wire.seal(key, 1, 0, 1, counter, tlps.header_bytes(mwr), bytes(16))
+        return data, wire.parse_prefix(data)
+
+    env.now = 100
+    bridge._link_reset([])
+    bridge.env = None
+    # taken at the edge at which link_reset was raised, under the set from before it
+    env.tx_seal(*sealed(0x80))
+    env.tx_key_set_check(sealed(0x80)[1])
+    assert env.failed == 0
+    # one cycle later the key is zeroized and the set is back to 0
+    env.now = 101
+    quiet(lambda: env.tx_seal(*sealed(0x81)))
+    assert env.failed == 1
+    quiet(lambda: env.tx_key_set_check(sealed(0x81)[1]))
+    assert env.failed == 2
 
 
 # ----------------------------------------------------------------------------

@@ -19,6 +19,11 @@ class Environment:
     def __init__(self, params, seed=1):
         self.p = params
         self.rng = random.Random(seed)
+        self.order_rng = random.Random(seed + 0x10000)
+        self.ordering_counts = [0, 0, 0, 0, 0]
+        self.quiesce_ends = []
+        self.quiesce_gone = {}
+        self.quiesce_counts = [0, 0]
         self.ep = Endpoint(params)
         self.now = 0
         self.passed = 0
@@ -151,6 +156,7 @@ class Environment:
         if not self.check(opened is not None, "tx tag failure on stream %d sub %d set %d "
                           "counter %#x" % (s, sub, ks, counter)):
             return None
+        self.tx_key_zeroized(opened, s, sub, ks)
         age = len(gens) - 1 - gens.index(opened)
         self.check(counter == opened["next"],
                    "tx counter on stream %d sub %d set %d is %#x, expected %#x (key %d loads old)"
@@ -179,18 +185,35 @@ class Environment:
             self.switch.pop((s, sub), None)
 
     def tx_key_set_check(self, prefix):
-        # A beat taken at m_tx by the edge at which link_reset is first seen
-        # left under the key set it had before the reset cleared it
-        if self.now <= getattr(self, "link_reset_at", -2) + 1:
-            return
         s, sub, ks = prefix["stream"], prefix["sub"], prefix["key_set"]
-        current = self.ep.tx_set[s]
-        pending = self.switch.get((s, sub))
+        current, switch = self.ep.tx_set[s], self.switch
+        # The last beat of a TLP taken at the edge at which the testbench raises
+        # link_reset can be reported after the model's reset, and the TLP left
+        # under the key sets from before it
+        if self.now == getattr(self, "link_reset_at", None):
+            current, switch = self.sets_before_reset[0][s], dict(self.sets_before_reset[1])
+        pending = switch.get((s, sub))
         if ks == current:
-            self.switch.pop((s, sub), None)
+            switch.pop((s, sub), None)
         else:
             self.check(pending is not None and ks == pending[0],
                        "tx key set %d on stream %d sub %d, current set %d" % (ks, s, sub, current))
+
+    def tx_keys_reset(self):
+        """link_reset zeroizes every key and discards the transmit queues, and
+        m_tx_valid is low while it is asserted. A TLP whose last beat is taken
+        after the edge at which it was raised therefore never opens under a key
+        loaded before it."""
+        self.sets_before_reset = (list(self.ep.tx_set), dict(self.switch))
+        for gens in self.tx_gens.values():
+            for gen in gens:
+                gen.setdefault("zeroized_at", self.now)
+
+    def tx_key_zeroized(self, gen, s, sub, ks):
+        reset_at = gen.get("zeroized_at")
+        self.check(reset_at is None or self.now <= reset_at,
+                   "tx TLP on stream %d sub %d set %d left at cycle %d under a key zeroized "
+                   "by link_reset at cycle %d" % (s, sub, ks, self.now, reset_at or 0))
 
     def tx_stream_failed(self, s, cause):
         """The transmitter failed stream s (for example on a key found invalid),
@@ -416,6 +439,7 @@ class Environment:
             "writes": [r for q in self.dma_writes.values() for r in q if r["func"] == f],
             "tags": [(tag, entry[1]) for tag, entry in self.dma_mrd_by_tag.items()
                      if entry[0]["func"] == f],
+            "owed": self.quiesce_owed(f),
         }
 
     def wait_ended(self, op, f, status):
@@ -440,6 +464,97 @@ class Environment:
             self.check(entry is None or entry[1] is not mrd,
                        "%s of function %d ended with read tag %#x outstanding"
                        % (names[op], f, tag))
+        self.quiesce_ended(names[op], f, work["owed"])
+
+    # ------------------------------------------------------------------------
+    # Transmit and MSI-X parts of quiescence
+    # ------------------------------------------------------------------------
+    def quiesce_owed(self, f):
+        """TLPs of f that were requested before its command was written: DMA
+        writes whose last W beat was taken, unsent MRds, completions of host
+        requests whose last beat was taken, and interrupt MWrs that the MSI-X
+        unit decided to send. Each must leave m_tx before the command ends."""
+        self.quiesce_settle()
+        owed = []
+        for record in self.dma_order.get("w", []):
+            if record["func"] == f and record["tlps"] and record["wlast"] is not None:
+                owed.append(("write", record))
+        for record in self.dma_order.get("r", []):
+            if record["func"] == f:
+                owed += [("read", mrd, record) for mrd in record["mrds"] if not mrd["sent"]]
+        for tag, entry in self.pending.items():
+            disp = entry.get("disp")
+            if disp is not None and disp.func == f and \
+                    self.sent.get(disp.ident, {}).get("last") is not None:
+                owed.append(("completion", entry, tag))
+        for entry in self.ep.msix_out:
+            since = entry.get("since", ("model",))
+            if entry["func"] == f and (
+                    since[0] != "link" or self.sent.get(since[1], {}).get("last") is not None):
+                owed.append(("msix", entry))
+        return owed
+
+    def msix_stamp(self, source):
+        """Where the interrupt MWrs decided since the last stamp came from: a
+        request taken on s_msix, a TLP sent to the block, or the model."""
+        for entry in self.ep.msix_out:
+            entry.setdefault("since", source)
+
+    def quiesce_item(self, item):
+        """Object, description, whether it has left, whether it must leave."""
+        kind, obj = item[0], item[1]
+        if kind == "write":
+            return (obj, "MWr of DMA write ID %d at %#x" % (obj["id"], obj["addr"]),
+                    not obj["tlps"], not obj.get("optional"))
+        if kind == "read":
+            return (obj, "MRd at %#x" % obj["addr"], obj["sent"],
+                    not item[2].get("lenient") and not obj["failed"])
+        if kind == "completion":
+            return (obj, "completion of tag %#x" % item[2], self.pending.get(item[2]) is not obj,
+                    not obj.get("may_drop"))
+        return (obj, "MSI-X MWr of vector %d" % obj["vector"],
+                not any(e is obj for e in self.ep.msix_out), not obj["optional"])
+
+    def quiesce_ended(self, name, f, owed):
+        """A TLP whose last beat is taken in the cycle that CMD_STATUS showed the
+        end may still be reported after it, so the owed TLPs are judged from the
+        next cycle on."""
+        self.quiesce_ends.append({"name": name, "func": f, "end": self.now,
+                                  "resets": self.resets, "owed": owed})
+        self.quiesce_counts[0] += 1
+        self.quiesce_counts[1] += len(owed)
+
+    def quiesce_settle(self):
+        ends, gone = self.quiesce_ends, self.quiesce_gone
+        if not ends:
+            return
+        for record in [r for r in ends if r["end"] < self.now]:
+            ends.remove(record)
+            if record["resets"] != self.resets:
+                continue
+            for item in record["owed"]:
+                obj, what, left, required = self.quiesce_item(item)
+                if left:
+                    continue
+                if required:
+                    self.check(False, "%s of function %d ended at cycle %d with its %s not sent"
+                               % (record["name"], record["func"], record["end"], what))
+                    continue
+                # A fenced TLP not sent by the end was discarded, so a later
+                # interrupt MWr of the vector is a new one
+                gone[id(obj)] = (obj, what, record)
+                if item[0] == "msix":
+                    self.ep.msix_out[:] = [e for e in self.ep.msix_out if e is not obj]
+
+    def quiesce_left(self, obj):
+        """A TLP requested before LOCK, STOP or UNLOCK of its function that
+        leaves m_tx after the command has ended."""
+        gone = self.quiesce_gone
+        if id(obj) not in gone or gone[id(obj)][0] is not obj:
+            return
+        _, what, record = gone.pop(id(obj))
+        self.check(False, "%s of function %d left m_tx at cycle %d, after %s ended at cycle %d"
+                   % (what, record["func"], self.now, record["name"], record["end"]))
 
     def release_latency(self, ident, cycle, what, checked=True):
         entry = self.sent.get(ident)
@@ -523,6 +638,7 @@ class Environment:
     def tx_tlp(self, data, cycle):
         """Scoreboard of one TLP seen at m_tx."""
         self.tx_count += 1
+        self.quiesce_settle()
         data = bytes(data)
         prefix = wire.parse_prefix(data)
         discard = False
@@ -584,6 +700,7 @@ class Environment:
             return
         if not self.check(entry is not None, "completion with unknown tag %#x" % tlp.tag):
             return
+        self.quiesce_left(entry)
         if entry["kind"] == "single":
             expect = entry["expect"]
             if entry.get("may_abort") and tlp.status == tlps.CPL_CA:
@@ -933,8 +1050,12 @@ class Environment:
         heads = [record for record in self.dma_order.get("w", [])
                  if record["func"] == func and record["tlps"] and record["tlps"][0][0] == tlp.address]
         heads.sort(key=lambda record: (record["tlps"][0][1] != data, bool(record.get("optional"))))
+        # a write that its function's command should have drained matches last
+        heads.sort(key=lambda record: (record["tlps"][0][1] != data,
+                                       id(record) in self.quiesce_gone))
         if heads:
             record = heads[0]
+            self.quiesce_left(record)
             addr, expect = record["tlps"].pop(0)
             self.check(data == expect, "MWr data at %#x differs" % addr)
             self.check(int(tlp.attr) == 0 and int(tlp.tc) == 0,
@@ -960,6 +1081,7 @@ class Environment:
             if record["func"] == func and record.get("optional"):
                 for index, (addr, expect) in enumerate(record["tlps"]):
                     if addr == tlp.address:
+                        self.quiesce_left(record)
                         del record["tlps"][index]
                         return
         if self.tolerated():
@@ -975,6 +1097,7 @@ class Environment:
             return False
         exact = [e for e in match if e["addr"] is not None]
         entry = (exact or match)[0]
+        self.quiesce_left(entry)
         out.remove(entry)
         data = int.from_bytes(bytes(tlp.data)[:4], "little")
         if entry["data"] is not None:
@@ -1049,8 +1172,10 @@ class Environment:
         heads = [(record, mrd) for record in self.dma_order.get("r", []) if record["func"] == func
                  for mrd in record["mrds"] if not mrd["sent"] and mrd["addr"] == tlp.address]
         heads.sort(key=lambda head: (head[1]["len"] != nbytes, bool(head[0].get("lenient"))))
+        heads.sort(key=lambda head: (head[1]["len"] != nbytes, id(head[1]) in self.quiesce_gone))
         if heads:
             record, mrd = heads[0]
+            self.quiesce_left(mrd)
             mrd["sent"] = True
             self.check(nbytes == mrd["len"], "MRd of %d bytes, expected %d"
                        % (nbytes, mrd["len"]))
@@ -1074,6 +1199,7 @@ class Environment:
             mrd["data"] = bytes(self.host_byte(mrd["addr"] + i)
                                 for i in range(mrd["len"]))
             self.dma_mrd_by_tag[tlp.tag] = (record, mrd)
+            self.r_left_before_mrd(record, mrd)
             self.queue_host_completions(tlp, mrd, func, protection)
             return
         if self.tolerated() or any(r["func"] == func and r.get("lenient")
@@ -1089,6 +1215,7 @@ class Environment:
         for record in self.dma_order.get("r", []):
             for mrd in record["mrds"]:
                 if record["func"] == func and not mrd["sent"] and mrd["addr"] == tlp.address:
+                    self.quiesce_left(mrd)
                     mrd["sent"] = True
                     mrd["failed"] = True
                     return
@@ -1119,6 +1246,7 @@ class Environment:
             cpl = tlps.completion(HOST_RID, self.ep.cfg.rid(func), tlp.tag, tlps.CPL_SC,
                                   end - lo, lo & 0x7F, data)
             cpls.append({"tlp": cpl, "stream": protection})
+        self.draw_ordering(cpls)
         self.host_cpl[tlp.tag] = cpls
 
     def host_cpl_next(self, func=None):
@@ -1339,6 +1467,7 @@ class Environment:
             self.ep.cfg.funcs[func].status_err |= bit
             mrd["failed"] = mrd["ended"] = True
             return
+        self.ordering_arrived(mrd, tlp)
         if not int(tlp.attr) & 2:
             mrd["pseq"] = self.posted_delivered
             mrd["pseq_ident"] = disp.ident
@@ -1384,12 +1513,60 @@ class Environment:
             self.failed_retirements += 1
         self.note("tag %#x retired%s" % (tag, " after failure" if mrd.get("failed") else ""))
 
+    def r_left_before_mrd(self, record, mrd):
+        """A fence can end a read on AXI with SLVERR while its MRd still waits
+        at m_tx, and STOP lets that MRd drain, so its tag then waits only for
+        its bytes."""
+        if record["next_beat"] * self.p.bus_bytes >= mrd["addr"] + mrd["len"] - record["addr"]:
+            mrd["r_done"] = True
+
     def r_done(self, mrd):
         """The R beats of an MRd have left."""
         if mrd["tag"] is None or mrd.get("r_done"):
             return
         mrd["r_done"] = True
         self.retire(mrd["tag"])
+
+    # ------------------------------------------------------------------------
+    # Attributes of the host's completions
+    # ------------------------------------------------------------------------
+    def draw_ordering(self, cpls):
+        """Relaxed Ordering and ID-based Ordering drawn for each completion of a
+        read, so the completions of one read mix them. Only Relaxed Ordering
+        lets read data pass a posted write (section 10.1)."""
+        for item in cpls:
+            attr = 2 if self.order_rng.random() < 0.5 else 0
+            if self.order_rng.random() < 0.25:
+                attr |= 4
+            item["tlp"].attr = attr
+
+    def ordering_arrived(self, mrd, tlp):
+        counts = self.ordering_counts
+        counts[0] += 1
+        counts[1] += bool(int(tlp.attr) & 2)
+        counts[2] += bool(int(tlp.attr) & 4)
+        if not int(tlp.attr) & 2:
+            mrd["strict_seen"] = True
+        elif mrd.get("strict_seen") and not mrd.get("mixed"):
+            mrd["mixed"] = True
+            counts[3] += 1
+        mrd["posted_all"] = self.posted_delivered
+        mrd["posted_all_ident"] = mrd.get("last_ident", 0)
+
+    def ordering_released(self, mrd):
+        """Read data released ahead of the B of a posted write received before
+        one of its completions, which only Relaxed Ordering allows."""
+        dropped = sum(1 for e in self.mmio_writes if e.get("optional")
+                      and e["ident"] < mrd.get("posted_all_ident", 0))
+        if self.mmio_b_done + dropped < mrd.get("posted_all", 0):
+            self.ordering_counts[4] += 1
+
+    def ordering_summary(self):
+        counts = self.ordering_counts
+        if not counts[0]:
+            return ""
+        return ("host completions %d, relaxed %d, ID-based %d, reads with relaxed after "
+                "strict %d, reads released ahead of a posted write %d" % tuple(counts))
 
     # ------------------------------------------------------------------------
     # DMA read data
@@ -1427,6 +1604,7 @@ class Environment:
                 off = lo - mrd["addr"]
                 if off < bb and not mrd.get("released") and "last_ident" in mrd:
                     mrd["released"] = True
+                    self.ordering_released(mrd)
                     # checked only in the sweep, where every read has an idle path
                     self.release_latency(mrd["last_ident"], self.now, "DMA read data",
                                          self.release_all)
@@ -1488,6 +1666,7 @@ class Environment:
     # ------------------------------------------------------------------------
     def idle(self):
         """Nothing left that the block still owes."""
+        self.quiesce_settle()
         left = []
         writes = [e for e in self.mmio_writes if not e.get("optional")]
         reads = [e for e in self.mmio_reads if not e.get("optional")]
@@ -1551,6 +1730,10 @@ class Environment:
             text.append("rx release min %d max %d over %d" % (min(rx), max(rx), len(rx)))
         if tx:
             text.append("tx min %d max %d over %d" % (min(tx), max(tx), len(tx)))
+        if self.ordering_summary():
+            text.append(self.ordering_summary())
+        if self.quiesce_counts[0]:
+            text.append("waits checked %d with %d TLPs owed" % tuple(self.quiesce_counts))
         return ", ".join(text) if text else "no latency samples"
 
 

@@ -105,7 +105,7 @@ unless the small build is named.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Unit tests, both builds | every unit test passes | all pass | `make test` |
-| Top-level tests | 77 top-level test targets, both builds and both simulators; all pass except test-top-perf-posted, listed under known issues | all pass | `make test` |
+| Top-level tests | 79 top-level test targets, both builds and both simulators; all pass except test-top-perf-posted, listed under known issues | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
 | Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
@@ -317,19 +317,27 @@ Weaknesses found by tests, probes or reading the design:
   the random test allows an UNLOCK after a stream failure to wait up to two
   completion timeouts.
 - The reference model checks that LOCK, STOP and UNLOCK end only after the
-  DMA transactions and read tags that their function had open when the
-  command was issued have finished. It does not check the transmit queue and
-  MSI-X parts of quiescence (section 6.2).
+  DMA transactions, read tags and TLPs that their function had open when the
+  command was issued have finished, and that none of those TLPs leaves `m_tx`
+  later (section 6.2). It judges the end by the CMD_STATUS poll that first
+  sees busy low, which can come a few cycles after the end, so a late TLP
+  within those cycles is not caught. A request taken in the few cycles
+  between the model's command call and the CMD write is not counted, and
+  the part of quiescence that is not seen at the ports (MSI-X table writes
+  not yet applied) is not checked.
 - A completion with an error status or poison in the first 4 cycles of the
   fence of an Initiate FLR write may be logged or dropped, because the router
   holds only a completion behind a write that causes ERROR (section 8.2), so
   the model leaves that function's AER registers unchecked after one.
-- The reference model lets a TLP taken at `m_tx` in the cycle that
-  `link_reset` rises keep its old key set. The random test checks neither
-  IRQ_STATUS bit 5, the AER registers nor DISCARD_COUNT.
-- Only the DMA unit test sends a read whose completions differ in Relaxed
-  Ordering, because the model's host gives every completion of a read the
-  same bit.
+- The random test checks neither IRQ_STATUS bit 5, the AER registers nor
+  DISCARD_COUNT.
+- The controller model ignores an `m_tx` beat taken at the first edge at
+  which `link_reset` is high, because the reset checker allows `m_tx_valid`
+  one cycle into a reset, so the TLP that such a beat ends is not checked.
+  For 400 cycles after a reset the reference model also lets an unexpected
+  clear MWr, MRd or completion pass. A stream TLP under a key loaded before
+  `link_reset` is an error from the edge after the one at which the
+  testbench raised it.
 - The count of completions awaiting their verdicts is sized from the receive
   path's stages (section 12.4) and checked by an assertion in simulation,
   not by a proof. The GCM latency it is derived from is a constant of the DMA
@@ -356,6 +364,9 @@ Weaknesses found by tests, probes or reading the design:
   MWr to an earlier write of the same address that a fence had dropped, and
   seed 5015 matched an MRd to an earlier read of the same address that was
   taken while a fence was settling and never left.
+  Seeds 7001 to 7010 of top-random and top-random-small, 20 runs, also
+  pass with the model's per-completion ordering, quiescence and
+  `link_reset` key checks.
 - The reference model accepts a DMA request of a function either taken or
   refused while a fence that a received TLP raises is still on its way, and
   for a fence from a stream failure that window is not bounded by the
