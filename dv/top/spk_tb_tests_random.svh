@@ -18,6 +18,10 @@ bit random_broken[STREAM_N];
 int random_ops = 0;
 int random_events[string];
 
+// The test of the whole block binds every stream and draws several events an epoch
+bit random_block = 0;
+int random_bound = 0;
+
 // Repair at the end of the epoch: none, UNLOCK and bring-up, or the end of a
 // function-level reset
 localparam int REPAIR_NONE = 0;
@@ -48,8 +52,13 @@ endtask
 // Every function of the build, three in four of them bound, every stream on key set 0
 task automatic random_setup();
   enumerate(FUNC_N - 1);
+  random_bound = 0;
   for (int f = 0; f < FUNC_N; f++) begin
     random_stream[f] = (f % 4 == 0) ? -1 : f % STREAM_N;
+    if (random_block && f % 4 != 0) begin
+      random_stream[f] = random_bound % STREAM_N;
+      random_bound++;
+    end
     random_hold[f] = 0;
     random_repair[f] = REPAIR_NONE;
     if ($urandom_range(1)) set_mps(f, 1);
@@ -196,10 +205,14 @@ task automatic random_completion(input int status);
 endtask
 
 task automatic random_event(output string kind);
-  int f;
   kind = "";
   if (random_kinds.size() == 0) return;
   kind = random_kinds[$urandom_range(random_kinds.size() - 1)];
+  random_do_event(kind);
+endtask
+
+task automatic random_do_event(inout string kind);
+  int f;
   case (kind)
     "tag_failure", "counter_mismatch": begin
       f = random_running();
@@ -241,9 +254,9 @@ task automatic random_event(output string kind);
       rst <= 0;
       for (int g = 0; g < FUNC_N; g++) random_hold[g] = 1;
     end
-    default: ;
+    default: random_block_event(kind);
   endcase
-  random_events[kind]++;
+  if (kind != "") random_events[kind]++;
 endtask
 
 // UNLOCK of a function whose orphaned tags may hold it until the deadline,

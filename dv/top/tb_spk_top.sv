@@ -696,6 +696,7 @@ module tb;
   `include "spk_tb_tests_rx.svh"
   `include "spk_tb_tests_keys.svh"
   `include "spk_tb_tests_random.svh"
+  `include "spk_tb_tests_random_block.svh"
   `include "spk_tb_tests_cover.svh"
 
   // --------------------------------------------------------------------------
@@ -736,7 +737,9 @@ module tb;
       "top-key-reload", "top-key-zeroize", "top-keyset-hold", "top-rx-key-race",
           "top-rx-key-race-small":
         return GROUP_KEYS;
-      "top-random", "top-random-2", "top-random-small": return GROUP_RANDOM;
+      "top-random", "top-random-2", "top-random-small", "top-random-block",
+          "top-random-block-small":
+        return GROUP_RANDOM;
       "top-keyset-beat", "top-lock-beat", "top-tag-fail", "top-counter-queue",
           "top-flr-reassign", "top-fence-write", "top-lock-wait":
         return GROUP_LOCK;
@@ -809,7 +812,10 @@ module tb;
         join
       GROUP_RANDOM:
         fork
-          test_random();
+          case (test_name)
+            "top-random-block", "top-random-block-small": test_random_block();
+            default: test_random();
+          endcase
         join
       GROUP_LOCK:
         fork
