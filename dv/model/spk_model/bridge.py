@@ -255,6 +255,7 @@ def _cpl_cuts(args):
 
 def _link_reset(args):
     env.link_reset_at = env.now
+    env.link_reset_cut()
     env.ep.link_reset()
     for s in range(env.p.stream_n):
         env.stream_cleared(s)
@@ -263,6 +264,7 @@ def _link_reset(args):
 
 
 def _reset(args):
+    env.link_reset_cut(full=True)
     env.ep.reset()
     for s in range(env.p.stream_n):
         env.stream_cleared(s)

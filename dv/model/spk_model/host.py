@@ -289,7 +289,9 @@ class Environment:
         # fences its functions at the tag verdict, so their fence is not timed.
         timed_fence = newly if disp.tlp is not None and tlps.kind(disp.tlp) == "cfgwr" else []
         self.sent[ident] = {"disp": disp, "last": None, "fenced": timed_fence, "timed": timed,
-                            "by_write": by_write}
+                            "by_write": by_write,
+                            "errors": {f: states_before[f] for f in range(self.p.func_n)
+                                       if states_before[f] != 3 and self.ep.state[f] == 3}}
         if disp.stream_fail is not None:
             self.stream_failed(disp.stream_fail[0])
             self.fail_ident[disp.stream_fail[0]] = ident
@@ -1448,6 +1450,29 @@ class Environment:
     # ------------------------------------------------------------------------
     # Resets
     # ------------------------------------------------------------------------
+    def link_reset_cut(self, full=False):
+        """A reset discards every TLP whose last beat the block has not taken,
+        so the ERROR entries and stream failures that the model gave such a TLP
+        never happen. Each function goes back to its state before that TLP,
+        for link_reset to send it to ERROR with its own cause."""
+        cut = [ident for ident, entry in self.sent.items()
+               if entry["last"] is None and not entry.get("cut")]
+        for ident in sorted(cut):
+            entry = self.sent[ident]
+            entry["cut"] = True
+            if full:
+                continue
+            for f, state in entry["errors"].items():
+                if self.ep.state[f] == 3:
+                    self.ep.state[f] = state
+                    self.ep.cause[f] = 0
+            fail = entry["disp"].stream_fail
+            if fail is not None and self.fail_ident.get(fail[0]) == ident:
+                self.ep.failed[fail[0]] = False
+                self.ep.fail_cause[fail[0]] = 0
+        if not full and cut and not any(self.ep.failed):
+            self.ep.irq_events &= ~(1 << 4)
+
     def link_reset_flush(self, full=False):
         """Buffers and queues are lost. Transfers already on AXI may still end,
         and outstanding DMA reads end with SLVERR or their data."""
