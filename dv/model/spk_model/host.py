@@ -1243,7 +1243,14 @@ class Environment:
             return "unexpected"
         if named and mrd.get("failed"):
             disp.reason = "after failure"
+            # an error status that agrees with the bytes still expected ends the read
+            got = mrd.get("got", 0)
+            ends = status != tlps.CPL_SC and not mrd.get("ended") and got < mrd["len"] \
+                and tlp.byte_count == mrd["len"] - got \
+                and tlp.lower_address == (mrd["addr"] + got) & 0x7F
             self.count_bytes(mrd, tlp)
+            if ends:
+                mrd["ended"] = True
             self.retire(tlp.tag)
             return "after failure"
 
