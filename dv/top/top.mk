@@ -244,6 +244,37 @@ test-top-random-events-4004: $(TOP_BUILD)/small/Vtb
 TOP_TESTS += test-top-random-events-4004
 TEST_USES += test-top-random-events-4004=$(TOP_BUILD)/small/Vtb
 
+# Random test of the whole block
+# Every event kind in one run, up to three an epoch, until s_rx has carried
+# 10,000 TLPs. UNLOCK after a stream failure may wait out a completion timeout
+# and orphan hold of 2 x 1.25 x 2^16 + 1,024 = 164,864 cycles, once per epoch
+# with a failed stream, so each limit is four passing runs plus that wait for
+# each such epoch of its seed.
+#   target                  seed  passing  failed epochs  limit
+#   top-random-block-1        91  173,845  15             4 x 173,845 + 15 x 164,864 = 3,168,340
+#   top-random-block-2        92  169,448   9             4 x 169,448 +  9 x 164,864 = 2,161,568
+#   top-random-block-3        93  176,804  13             4 x 176,804 + 13 x 164,864 = 2,850,448
+#   top-random-block-small-1  94  138,997  13             4 x 138,997 + 13 x 164,864 = 2,699,220
+#   top-random-block-small-2  95  142,970  16             4 x 142,970 + 16 x 164,864 = 3,209,704
+#   top-random-block-small-3  96  134,300  15             4 x 134,300 + 15 x 164,864 = 3,010,160
+TOP_BLOCK_CASES := \
+    top-random-block-1:top-random-block:large:91:3170000 \
+    top-random-block-2:top-random-block:large:92:2170000 \
+    top-random-block-3:top-random-block:large:93:2860000 \
+    top-random-block-small-1:top-random-block-small:small:94:2700000 \
+    top-random-block-small-2:top-random-block-small:small:95:3210000 \
+    top-random-block-small-3:top-random-block-small:small:96:3010000
+
+# target test build seed cycles
+define top_block_case
+.PHONY: test-$(word 1,$(1))
+test-$(word 1,$(1)): $(TOP_BUILD)/$(word 3,$(1))/Vtb
+	$(call top_run,$(word 2,$(1)),$(word 3,$(1)),$(word 4,$(1)),$(word 5,$(1)))
+TOP_TESTS += test-$(word 1,$(1))
+TEST_USES += test-$(word 1,$(1))=$(TOP_BUILD)/$(word 3,$(1))/Vtb
+endef
+$(foreach case,$(TOP_BLOCK_CASES),$(eval $(call top_block_case,$(subst :, ,$(case)))))
+
 # ----------------------------------------------------------------------------
 # Top-level tests in the event simulator
 # ----------------------------------------------------------------------------
