@@ -103,6 +103,10 @@ top-random, top-random-2                       Random traffic of every function 
 top-random-small                               The same random test in the small build
 top-random-events                              The random test with stream failures, locked-field
                                                writes, FLR and ``link_reset``
+top-random-block-1 to 3                        Random test of the whole block, every event kind in one
+                                               run, up to three events an epoch, at least 10,000 TLPs
+                                               received on ``s_rx``
+top-random-block-small-1 to 3                  The same test in the small build
 top-key-reload, top-key-zeroize                Transmit key reload and zeroization under waiting TLPs
 top-keyset-hold                                KEYSET while TLPs wait for credits
 top-rx-key-race, top-rx-key-race-small         Receive key load racing the first TLPs under it
@@ -197,8 +201,8 @@ The receive sweeps and the full-rate test are shaped by the rules below.
 The random tests are shaped by the rules below.
 
 - A run is a sequence of epochs of 160 operations. At most one event is
-  drawn in an epoch, and key loads and the repair of what the event broke
-  happen between epochs, with the link idle. Every epoch ends with IF_STATUS
+  drawn in an epoch (up to three in top-random-block), and key loads and the
+  repair of what the events broke happen between epochs, with the link idle. Every epoch ends with IF_STATUS
   of every function, STREAM_STATUS of every stream and IRQ_STATUS bits 3, 4
   and 7 compared with the model.
 - A failed stream drops the later completions of its reads, whose tags then
@@ -211,6 +215,44 @@ The random tests are shaped by the rules below.
 - The watchdog of top-random-events covers that wait after each of the ten
   stream failures of its seed, on top of four passing runs, because a wait
   that the specification allows must not stop the test.
+- The test of the whole block (top-random-block) binds three functions in
+  four, dealt over every stream in turn, and draws zero to three events at
+  random operations of each epoch from every kind below. ``rst`` and
+  ``link_reset`` each come on two epochs drawn from 2 to 31, at a random
+  operation, and the epoch's traffic and events stop there. Spare keys are
+  also loaded under traffic, for a key set that neither side has used since
+  the link was last idle. The run ends once ``s_rx`` has carried 10,000 TLPs
+  and every reset of its schedule has come. Its watchdog covers the UNLOCK
+  wait once per epoch with a failed stream, on top of four passing runs.
+- A TLP whose last beat has not been taken on ``s_rx`` when ``link_reset``
+  rises is discarded unchecked, so the model takes back the ERROR entries
+  and the stream failure that it had given that TLP.
+
+The event kinds of top-random-block are given in the table below.
+
+==================  ============================================================
+Kind                Stimulus
+==================  ============================================================
+tag_failure         Stream posted write with a tag that fails
+counter_mismatch    Stream posted write with a counter near the all-ones value
+forged_request      MMIO request of a running function on another active stream
+forged_cpl_stream   A read's completion, then a copy with other data on another
+                    active stream
+forged_cpl_tag      Completion of a running function's read with a failing tag
+unbound             Clear MMIO request to a running function
+poisoned_cpl        The next completion of the oldest waiting read, poisoned
+ur_completion       UR completion ending the oldest waiting read
+ca_completion       CA completion ending the oldest waiting read
+mmio_slverr         SLVERR on one to three later MMIO write responses
+mmio_r_slverr       SLVERR on the last beat of one later MMIO read burst
+mmio_decerr         DECERR on the last beat of one later MMIO read burst
+locked_write        Write of the command register of a running function
+flr_locked          Initiate FLR of a running function
+flr_unlocked        Initiate FLR of an unbound VF
+key_load            Spare keys of one direction of one stream
+rst                 ``rst`` for one to eight cycles
+link_reset          ``link_reset`` for one to eight cycles
+==================  ============================================================
 
 5 Cover points
 ==============

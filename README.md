@@ -105,7 +105,7 @@ unless the small build is named.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Unit tests, both builds | every unit test passes | all pass | `make test` |
-| Top-level tests | 77 top-level test targets, both builds and both simulators; all pass except test-top-perf-posted, listed under known issues | all pass | `make test` |
+| Top-level tests | 83 top-level test targets, both builds and both simulators; all pass except test-top-perf-posted, listed under known issues | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
 | Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
@@ -272,15 +272,6 @@ Missed targets:
   store (now 138 RAM macros), both small GCMs and the large key store route
   with no violation, and both gate-level checks pass on this release's
   netlist.
-
-Not yet built:
-
-- A random test of the whole block. The random test with events runs about
-  5,000 TLPs a seed on the functions and streams that it draws, with tag
-  failures, counter mismatches, locked writes, function-level resets and one
-  `link_reset`. It does not yet draw `rst`, KEYSET, forged and unbound TLPs,
-  poisoned and UR completions or MMIO error responses in the same run, and
-  no seed reaches 10,000 TLPs.
 
 Weaknesses found by tests, probes or reading the design:
 
