@@ -100,3 +100,81 @@ matches an MWr to the write whose next TLP has its address and data, and an
 MRd to the read with its address and length, a required request ahead of an
 optional one. All three seeds pass with these changes, and no run showed a
 fault of the design.
+
+5 Random test of the whole block
+================================
+
+The random test of the whole block was run on 20 extra seeds of each build
+in the way given in section 1: seed 7000 + n of top-random-block in the
+large build with a limit of 8,000,000 cycles, and seed 8000 + n of
+top-random-block-small in the small build with a limit of 4,000,000. Both
+simulators were built from this release's RTL and testbench, and every run
+used this release's model with the two changes of section 5.2.
+
+The table below gives every run, with the cycle count printed at its end.
+
+====  ==================  ======================
+n     top-random-block    top-random-block-small
+====  ==================  ======================
+01    169,776 pass        139,793 pass
+02    170,729 pass        137,402 pass
+03    165,947 pass        132,478 pass
+04    167,412 pass        139,912 pass
+05    165,039 pass        133,625 pass
+06    166,904 pass        135,606 pass
+07    169,215 fail        144,503 pass
+08    170,341 fail        134,995 pass
+09    171,825 fail        132,684 pass
+10    169,874 pass        139,520 pass
+11    170,185 pass        138,563 pass
+12    174,508 pass        144,208 pass
+13    169,261 pass        135,972 fail
+14    170,106 pass        133,924 pass
+15    166,393 fail        140,094 pass
+16    178,196 pass        135,263 pass
+17    172,814 pass        143,147 pass
+18    174,103 fail        145,119 pass
+19    167,251 pass        136,286 pass
+20    169,604 pass        138,902 pass
+====  ==================  ======================
+
+5.1 Failing seeds
+-----------------
+
+Seeds 7007, 7008, 7009, 7015 and 7018 of the large build and seed 8013 of
+the small build each fail one check, on a fault of the design. In each of
+them a stream failed on a tag failure or a counter mismatch, and a
+``link_reset`` came later in the same epoch. At the end of the epoch
+STREAM_STATUS of that stream still shows Failed and its cause, where the
+model expects zero. In seed 7009 the failing TLP's last beat was taken at
+cycle 16,112, ``link_reset`` rose at cycle 16,575, and STREAM_STATUS[12] read
+0x00000006 at cycle 16,966. In seed 8013 the cycles were 11,143, 11,273 and
+11,505, and STREAM_STATUS[1] read 0x00000006. The other four read 0x00000006
+or 0x0000000A.
+
+The specification's ``link_reset`` section (11.2) tears every stream down as
+by STREAM_OFF, and STREAM_OFF leaves the stream inactive and not failed
+(section 6.4), so the register must read zero. The seeds are left failing.
+The six fixed seeds of the test's make targets do not reach this case.
+
+5.2 Model changes
+-----------------
+
+Two faults of the model were found on the first runs of these seeds, and
+both were fixed before the runs in the table.
+
+- In seeds 8002, 8003 and 8005 of the small build, a locked-field write, an
+  Initiate FLR of a locked function or a TLP with a bad tag was still queued
+  for ``s_rx`` when ``link_reset`` rose, so the block never saw it. The
+  model had applied its outcome when it was queued and expected ERROR cause
+  1, 2 or 3 and a stream failure, where the block showed cause 4. A TLP whose
+  last beat has not been taken when ``link_reset`` rises is discarded
+  unchecked (section 11.2), so the model now takes back the ERROR entries
+  and the stream failure of such a TLP.
+- In seed 7010 of the large build, a read failed on a poisoned completion
+  and then got a CA completion whose byte count and lower address agreed
+  with the bytes still expected. The block retired the tag once the read's
+  R beats had left and reused it 69 cycles after the CA was queued, while
+  the model still held the tag. An error status ends the read and no
+  completion follows it (sections 8.2 and 12.4), so the model now ends a
+  failed read on such a completion.

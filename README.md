@@ -318,6 +318,16 @@ Weaknesses found by tests, probes or reading the design:
 - `spk_top.v` is long because it is wiring, and so is most of
   `spk_rx_stream.v` (607 lines). `spk_gcm.v` holds 604 lines. Moving more
   out of either would move names that the bound checkers read.
+- `link_reset` leaves STREAM_STATUS Failed and its cause set on a stream
+  that failed before it, where the specification's teardown as by
+  STREAM_OFF clears them (sections 11.2 and 6.4). Five of 20 extra seeds of
+  top-random-block and one of 20 of top-random-block-small fail on it,
+  given in [doc/extra_seeds.rst](doc/extra_seeds.rst). The six seeds of
+  their make targets pass.
+- The reference model takes a failing TLP whose last beat was taken on
+  `s_rx` as checked when `link_reset` rises, although its verdict may still
+  be on its way, which the specification leaves to timing. No run has met
+  this case.
 - Extra seeds of the top-level random tests ran once outside continuous
   integration, 80 runs in all: seeds 5001 to 5020 of top-random,
   top-random-small and top-random-events and 6001 to 6020 of top-random-2,
@@ -327,7 +337,12 @@ Weaknesses found by tests, probes or reading the design:
   that failed its stream had reached `s_rx`, seeds 5007 and 5011 matched an
   MWr to an earlier write of the same address that a fence had dropped, and
   seed 5015 matched an MRd to an earlier read of the same address that was
-  taken while a fence was settling and never left.
+  taken while a fence was settling and never left. The random test of the
+  whole block ran seeds 7001 to 7020 in the large build and 8001 to 8020 in
+  the small one. Their first runs found two faults of the model, both
+  fixed: it kept the outcome of a TLP that `link_reset` cut off before its
+  last beat, and it held the tag of a failed read after a later error
+  completion had ended it. Six seeds fail on the fault of the design above.
 - The reference model accepts a DMA request of a function either taken or
   refused while a fence that a received TLP raises is still on its way, and
   for a fence from a stream failure that window is not bounded by the
