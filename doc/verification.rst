@@ -230,11 +230,11 @@ The random tests are shaped by the rules below.
 
 The event kinds of top-random-block are given in the table below.
 
-==================  ============================================================
+==================  ================================================================
 Kind                Stimulus
-==================  ============================================================
+==================  ================================================================
 tag_failure         Stream posted write with a tag that fails
-counter_mismatch    Stream posted write with a counter near the all-ones value
+counter_mismatch    Stream posted write with a counter of 0xFFFFFFF0 to 0xFFFFFFFF
 forged_request      MMIO request of a running function on another active stream
 forged_cpl_stream   A read's completion, then a copy with other data on another
                     active stream
@@ -244,15 +244,15 @@ poisoned_cpl        The next completion of the oldest waiting read, poisoned
 ur_completion       UR completion ending the oldest waiting read
 ca_completion       CA completion ending the oldest waiting read
 mmio_slverr         SLVERR on one to three later MMIO write responses
-mmio_r_slverr       SLVERR on the last beat of one later MMIO read burst
-mmio_decerr         DECERR on the last beat of one later MMIO read burst
+mmio_r_slverr       SLVERR on the last beat of one of the next four MMIO read bursts
+mmio_decerr         DECERR on the last beat of one of the next four MMIO read bursts
 locked_write        Write of the command register of a running function
 flr_locked          Initiate FLR of a running function
 flr_unlocked        Initiate FLR of an unbound VF
 key_load            Spare keys of one direction of one stream
 rst                 ``rst`` for one to eight cycles
 link_reset          ``link_reset`` for one to eight cycles
-==================  ============================================================
+==================  ================================================================
 
 5 Cover points
 ==============
