@@ -540,6 +540,27 @@ cases below. Figures are layout estimates at the slow corner from
        ``make test-rx_stream``, ``make formal-tag-fail``,
        ``make test-top-rx-latency`` (at most 24 cycles) and
        ``make test-top-rx-latency-small``.
+   * - 16
+     - spk_top of the large build had +52 ps at 2,083 ps against the 100 ps
+       placement margin. Its worst path ran from the bypass select of the
+       transmit output queue through the fence of the head's function, the
+       discard decision and the XOR of H into the tag to ``m_tx_data``, and
+       the layout estimate adds the 290 ps clock tree to a path that ends at
+       a port.
+     - medium
+     - The output stage keeps the start, request and stream flags and the
+       decoded function of the queue's head in registers beside the queue.
+       They are loaded from the same pointers as the queue, with the rows for
+       a held and a taken head decoded before the pop is known, so the fence
+       decision starts from registers. The decision is taken in the same
+       cycle as before and nothing changes at the ports.
+     - ``make synth-top`` (+155 ps, latest path in the transmit GCM's GHASH
+       sum), ``make synth-spk_tx_stream`` (+171 ps), ``make test-tx_stream``
+       with the checker assertion ``a_head_copy``, ``make test-top-fence-write``,
+       ``make test-top-lock-beat``, ``make test-top-keyset-beat``,
+       ``make test-top-tx-two-starts``, ``make test-top-stream``,
+       ``make test-top-random``, ``make test-top-random-small`` and
+       ``make test-top-review``.
 
 6 Key hazards under traffic
 ===========================

@@ -224,6 +224,93 @@ module spk_tx_output #(
   wire [     2*NDW-1:0] head_tag_index = head_side[SEG_N*SEG_SIDE_W+NDW+:2*NDW];
 
   // --------------------------------------------------------------------------
+  // Head copy for the fence decision
+  // --------------------------------------------------------------------------
+  // The fence decision reaches m_tx_data, so the fields it reads are copied
+  // into registers beside the output queue, with the function decoded, and not
+  // taken through the RAM and the bypass select of the queue. The copy follows
+  // the pointers of the queue and holds its head whenever it is not empty. The
+  // pop comes late, so the rows for a held and a taken head are both decoded
+  // and the pop only picks one of them.
+  localparam OUT_AW = $clog2(OUT_DEPTH);
+  localparam HEAD_W = 3 + FUNC_W;
+  localparam H_SOP = 0;
+  localparam H_REQ = 1;
+  localparam H_STREAM = 2;
+  localparam H_FUNC = 3;
+
+  reg  [  SEG_N*HEAD_W-1:0] head_mem_reg      [0:OUT_DEPTH-1];
+  reg  [          OUT_AW:0] head_wr_ptr_reg;
+  reg  [          OUT_AW:0] head_rd_ptr_reg;
+  reg  [         SEG_N-1:0] head_sop_reg;
+  reg  [         SEG_N-1:0] head_req_reg;
+  reg  [         SEG_N-1:0] head_stream_reg;
+  reg  [  SEG_N*FUNC_N-1:0] head_func_hot_reg;
+
+  reg  [  SEG_N*HEAD_W-1:0] head_in;
+  reg  [  SEG_N*HEAD_W-1:0] head_row_stay;
+  reg  [  SEG_N*HEAD_W-1:0] head_row_step;
+  reg  [  SEG_N*FUNC_N-1:0] head_hot_stay;
+  reg  [  SEG_N*FUNC_N-1:0] head_hot_step;
+  reg  [    SEG_SIDE_W-1:0] in_seg;
+  integer                   h;
+  integer                   f;
+
+  wire                      head_push = last_valid && out_s_ready;
+  wire [        OUT_AW-1:0] head_wr_addr = head_wr_ptr_reg[OUT_AW-1:0];
+  wire [        OUT_AW-1:0] head_stay_addr = head_rd_ptr_reg[OUT_AW-1:0];
+  wire [        OUT_AW-1:0] head_step_addr = head_stay_addr + 1'b1;
+
+  always @* begin
+    for (h = 0; h < SEG_N; h = h + 1) begin
+      in_seg = last_side[h*SEG_SIDE_W+:SEG_SIDE_W];
+      head_in[h*HEAD_W+:HEAD_W] = {in_seg[S_FUNC+:FUNC_W], in_seg[S_STREAM], in_seg[S_REQ], in_seg[S_SOP]};
+    end
+
+    // row written this cycle bypasses the array
+    head_row_stay = (head_push && head_wr_addr == head_stay_addr) ? head_in : head_mem_reg[head_stay_addr];
+    head_row_step = (head_push && head_wr_addr == head_step_addr) ? head_in : head_mem_reg[head_step_addr];
+
+    for (h = 0; h < SEG_N; h = h + 1) begin
+      for (f = 0; f < FUNC_N; f = f + 1) begin
+        head_hot_stay[h*FUNC_N+f] = (head_row_stay[h*HEAD_W+H_FUNC+:FUNC_W] == f[FUNC_W-1:0]);
+        head_hot_step[h*FUNC_N+f] = (head_row_step[h*HEAD_W+H_FUNC+:FUNC_W] == f[FUNC_W-1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_push) begin
+      head_mem_reg[head_wr_addr] <= head_in;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_wr_ptr_reg   <= {(OUT_AW + 1) {1'b0}};
+      head_rd_ptr_reg   <= {(OUT_AW + 1) {1'b0}};
+      head_sop_reg      <= {SEG_N{1'b0}};
+      head_req_reg      <= {SEG_N{1'b0}};
+      head_stream_reg   <= {SEG_N{1'b0}};
+      head_func_hot_reg <= {(SEG_N * FUNC_N) {1'b0}};
+    end else begin
+      if (head_push) begin
+        head_wr_ptr_reg <= head_wr_ptr_reg + 1'b1;
+      end
+      if (head_pop) begin
+        head_rd_ptr_reg <= head_rd_ptr_reg + 1'b1;
+      end
+      head_func_hot_reg <= head_pop ? head_hot_step : head_hot_stay;
+      for (h = 0; h < SEG_N; h = h + 1) begin
+        head_sop_reg[h]    <= head_pop ? head_row_step[h*HEAD_W+H_SOP] : head_row_stay[h*HEAD_W+H_SOP];
+        head_req_reg[h]    <= head_pop ? head_row_step[h*HEAD_W+H_REQ] : head_row_stay[h*HEAD_W+H_REQ];
+        head_stream_reg[h] <= head_pop ? head_row_step[h*HEAD_W+H_STREAM] :
+            head_row_stay[h*HEAD_W+H_STREAM];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Fence decision at the transmit port
   // --------------------------------------------------------------------------
   // Each request reads the fence of its function in the first cycle its first
@@ -262,20 +349,21 @@ module spk_tx_output #(
     nph_count = 2'd0;
     for (s = 0; s < SEG_N; s = s + 1) begin
       hseg = head_side[s*SEG_SIDE_W+:SEG_SIDE_W];
-      fenced[s] = shown_reg ? held_fenced_reg[s] : if_fence[hseg[S_FUNC+:FUNC_W]];
-      discard[s] = hseg[S_REQ] && hseg[S_STREAM] && fenced[s];
-      drop_start[s] = hseg[S_REQ] && !hseg[S_STREAM] && fenced[s];
+      fenced[s] = shown_reg ? held_fenced_reg[s] :
+          ((head_func_hot_reg[s*FUNC_N+:FUNC_N] & if_fence) != {FUNC_N{1'b0}});
+      discard[s] = head_req_reg[s] && head_stream_reg[s] && fenced[s];
+      drop_start[s] = head_req_reg[s] && !head_stream_reg[s] && fenced[s];
       rep_need[s] = (discard[s] || drop_start[s]) && hseg[S_TREP];
       tx_data[256*s+DISC_BIT] = head_data[256*s+DISC_BIT] | discard[s];
 
       // A segment without a start continues the TLP of the one before, or is
       // unused after an end.
-      if (hseg[S_SOP]) begin
+      if (head_sop_reg[s]) begin
         seg_drop[s] = drop_start[s];
       end else begin
         seg_drop[s] = !prev_eop && prev_drop;
       end
-      if (!seg_drop[s] && (hseg[S_SOP] || !prev_eop)) begin
+      if (!seg_drop[s] && (head_sop_reg[s] || !prev_eop)) begin
         all_drop = 1'b0;
       end
       prev_eop  = hseg[S_EOP];
@@ -296,7 +384,7 @@ module spk_tx_output #(
     // decision of the TLP that owns it.
     owner_discard = open_discard_reg;
     for (p = 0; p < NDW; p = p + 1) begin
-      if ((p % 8 == 0) && head_side[(p/8)*SEG_SIDE_W+S_SOP]) begin
+      if ((p % 8 == 0) && head_sop_reg[p/8]) begin
         owner_discard = discard[p/8];
       end
       if (head_tag_here[p] && owner_discard) begin

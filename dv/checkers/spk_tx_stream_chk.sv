@@ -495,3 +495,69 @@ bind spk_tx_fifo spk_tx_fifo_chk #(
     .m_ready(m_ready),
     .count  (count)
 );
+
+// ----------------------------------------------------------------------------
+// Head copy of the fence decision
+// ----------------------------------------------------------------------------
+module spk_tx_output_chk #(
+    parameter SEG_N  = 2,
+    parameter FUNC_N = 64,
+    parameter FUNC_W = 6,
+    parameter TAG_W  = 7,
+    parameter SIDE_W = 128
+) (
+    input wire                    clk,
+    input wire                    rst,
+    input wire                    out_valid,
+    input wire [      SIDE_W-1:0] head_side,
+    input wire [       SEG_N-1:0] head_sop_reg,
+    input wire [       SEG_N-1:0] head_req_reg,
+    input wire [       SEG_N-1:0] head_stream_reg,
+    input wire [SEG_N*FUNC_N-1:0] head_func_hot_reg
+);
+
+  localparam SEG_SIDE_W = 18 + 2 * FUNC_W + TAG_W;
+  localparam S_SOP = 0;
+  localparam S_STREAM = 6;
+  localparam S_REQ = 7;
+  localparam S_FUNC = 8;
+
+  // queue head as the decision should see it
+  logic [       SEG_N-1:0] queue_sop;
+  logic [       SEG_N-1:0] queue_req;
+  logic [       SEG_N-1:0] queue_stream;
+  logic [SEG_N*FUNC_N-1:0] queue_func_hot;
+
+  always_comb begin
+    queue_func_hot = '0;
+    for (int s = 0; s < SEG_N; s++) begin
+      queue_sop[s]    = head_side[s*SEG_SIDE_W+S_SOP];
+      queue_req[s]    = head_side[s*SEG_SIDE_W+S_REQ];
+      queue_stream[s] = head_side[s*SEG_SIDE_W+S_STREAM];
+      queue_func_hot[s*FUNC_N+head_side[s*SEG_SIDE_W+S_FUNC+:FUNC_W]] = 1'b1;
+    end
+  end
+
+  a_head_copy :
+  assert property (@(posedge clk) disable iff (rst)
+    out_valid |-> head_sop_reg == queue_sop && head_req_reg == queue_req &&
+        head_stream_reg == queue_stream && head_func_hot_reg == queue_func_hot);
+
+endmodule
+
+bind spk_tx_output spk_tx_output_chk #(
+    .SEG_N (SEG_N),
+    .FUNC_N(FUNC_N),
+    .FUNC_W(FUNC_W),
+    .TAG_W (TAG_W),
+    .SIDE_W(SIDE_W)
+) u_spk_tx_output_chk (
+    .clk              (clk),
+    .rst              (rst),
+    .out_valid        (out_valid),
+    .head_side        (head_side),
+    .head_sop_reg     (head_sop_reg),
+    .head_req_reg     (head_req_reg),
+    .head_stream_reg  (head_stream_reg),
+    .head_func_hot_reg(head_func_hot_reg)
+);
