@@ -164,7 +164,7 @@ of repeated runs differ by tens of picoseconds.
 | spk_rx_parser | +132 | 9,455 | 0 | received data to the error flag register |
 | spk_rx_router | +101 | 18,088 | 0 | interface state input to the held completion data |
 | spk_rx_stream | +103 | 86,768 | 40 | router start flag input to the open tag of the beat decode |
-| spk_tx_stream | +153 | 107,644 | 26 | output FIFO write pointer to its bypass register |
+| spk_tx_stream | +171 | 110,699 | 26 | stream stage class register to the GCM message valid output |
 | spk_dma | +108 | 90,295 | 16 | verdict tag input to the release head |
 | spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory |
 | spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port |
@@ -172,7 +172,7 @@ of repeated runs differ by tens of picoseconds.
 | spk_apb | +804 | 2,321 | 0 | APB address to the key data register |
 | spk_msix_err | +111 | 94,392 | 12 | AER event kind to the AER log |
 | spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable |
-| spk_top, large build | +75 | 1,908,929 | 287 | receive GCM issue count through the keystream credit compare back to itself |
+| spk_top, large build | +155 | 1,912,079 | 287 | transmit GCM's GHASH schedule line to the GHASH sum |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
@@ -259,11 +259,6 @@ Missed targets:
 - Receive idle beats with 256-byte posted writes: 85.49%, because the
   64-bit MMIO master drains 8 bytes a cycle while posted writes arrive at 51
   (specification section 12.3).
-- Synthesis, after three attempts: spk_top of the large build at +75 ps
-  against the 100 ps margin. The completion verdict queue's path into the
-  DMA release count is closed, and the latest path is now the receive GCM's
-  issue count through the keystream credit compare back to itself. Every
-  unit meets the margin.
 - `make pnr` fails, after three attempts at the small top: the small top
   with its two GCMs and its key store as hard macros was not laid out. Its
   last run placed every macro and built the power grid, and was stopped in
