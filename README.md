@@ -151,21 +151,20 @@ Every figure of the table was measured on this release's RTL, after the
 split of spk_tdi, spk_tx_stream, spk_mmio, spk_msix_err, spk_rx_stream and
 spk_gcm into submodules, the reset of the GCM aligner's byte masks, the
 GHASH backlog limit of LANES + 2 and the router's configuration request
-queue of four entries. Every unit meets the target. spk_rx_router,
-spk_msix_err and spk_gcm gave figures that differ from their last runs,
-which were on older RTL. spk_tdi, spk_tx_stream, spk_mmio and spk_rx_stream,
+queue of four entries. Every unit and the top meet the target.
+spk_rx_router, spk_msix_err and spk_gcm gave figures that differ from their
+last runs, which were on older RTL. spk_tdi, spk_mmio and spk_rx_stream,
 which were only split into submodules since their last runs, gave the same
-figures as before.
+figures as before. spk_tx_stream and spk_top were synthesized again after
+the transmit fence decision moved onto registers.
 
-spk_top misses the target at +52 ps. Its worst path now starts at the
-bypass select of the transmit engine's output FIFO and runs through the
-fence decision of the transmit port and the XOR of H into the tag of a
-discard TLP, to `m_tx_data`. The layout estimate of the top charges its
-clock tree (290 ps, against 240 ps in the unit run) to a path that ends at a
-port, and spk_tx_stream alone meets the target at +153 ps. The receive
-GCM's issue count, the worst path of the previous release's run (+75 ps), is
-no longer the worst. `make synth-top` took 321 s and at most 4.7 GB of
-memory.
+spk_top meets the target at +155 ps. Its worst path had started at the
+bypass select of the transmit engine's output FIFO and run through the fence
+decision of the transmit port and the XOR of H into the tag of a discard
+TLP, to `m_tx_data` (+52 ps). The fence decision now reads a register copy
+of the queue head (design review section 5, row 16), and the latest path of
+the top is the transmit GCM's GHASH schedule line to the GHASH sum.
+`make synth-top` took 321 s and at most 4.7 GB of memory.
 
 | Design | Slack at 2,083 ps (ps) | Cells | Macros | Worst path | Measured by |
 |---|---|---|---|---|---|
@@ -174,7 +173,7 @@ memory.
 | spk_rx_parser | +132 | 9,455 | 0 | framing active flag to the error header register | `make synth-spk_rx_parser` |
 | spk_rx_router | +275 | 18,913 | 0 | parser header input to the busy function register of the input stage | `make synth-spk_rx_router` |
 | spk_rx_stream | +103 | 86,768 | 40 | skid register valid flag to the open tag of the beat decode | `make synth-spk_rx_stream` |
-| spk_tx_stream | +153 | 107,644 | 26 | MMIO completion valid input to the router completion ready output, port to port | `make synth-spk_tx_stream` |
+| spk_tx_stream | +171 | 110,699 | 26 | stream stage class register to the GCM message valid output | `make synth-spk_tx_stream` |
 | spk_dma | +108 | 90,295 | 16 | completion lookup tag input to the release R beat count | `make synth-spk_dma` |
 | spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory | `make synth-spk_mmio` |
 | spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port | `make synth-spk_cfg` |
@@ -182,7 +181,7 @@ memory.
 | spk_apb | +804 | 2,321 | 0 | APB address to the key data register | `make synth-spk_apb` |
 | spk_msix_err | +110 | 94,182 | 12 | AER configuration access input to the AER log | `make synth-spk_msix_err` |
 | spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable | `make synth-spk_doe` |
-| spk_top, large build | +52 | 1,902,870 | 287 | transmit output FIFO bypass select through the fence decision and the discard tag XOR to `m_tx_data` | `make synth-top` |
+| spk_top, large build | +155 | 1,912,079 | 287 | transmit GCM GHASH schedule line to the GHASH sum | `make synth-top` |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
@@ -276,13 +275,6 @@ Missed targets:
 - Receive idle beats with 256-byte posted writes: 85.49%, because the
   64-bit MMIO master drains 8 bytes a cycle while posted writes arrive at 51
   (specification section 12.3).
-- Synthesis: spk_top of the large build at +52 ps against the 100 ps
-  margin, on this release's RTL. Its worst path runs from the bypass select
-  of the transmit engine's output FIFO through the fence decision of the
-  transmit port to `m_tx_data`. Three earlier attempts closed the completion
-  verdict queue's path into the DMA release count, and the previous
-  release's run gave +75 ps on the receive GCM's issue count. Every unit
-  meets the margin.
 - `make pnr` fails, after three attempts at the small top: the small top
   with its two GCMs and its key store as hard macros was not laid out. Its
   last run placed every macro and built the power grid, and was stopped in
