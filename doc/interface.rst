@@ -1355,22 +1355,48 @@ Its bytes count as arrived.
 
 An accepted completion claims its rows. Its data is written into the slot,
 and the rows become valid when its tag verifies. A completion whose tag fails
-fails its read, and its bytes count as arrived. A poisoned completion fails
-its read, and its bytes count as arrived when its byte count and lower
-address agree with the bytes the tag expected. A completion with a status
-other than Successful Completion fails its read and ends it, because no
-completion follows such a status. A reserved status is handled as UR. A
-completion with Configuration Request Retry Status (CRS) is an unexpected
-completion, because CRS answers only configuration requests and this block
-sends none. When it names an outstanding tag of its function it still fails
-and ends that read.
+fails its read, and its bytes count as arrived. Its status and poison bit are
+not acted on, because a TLP that fails its tag may carry any header, so a
+UR, CA or CRS completion whose tag fails does not end its read. An accepted
+poisoned completion fails its read, and its bytes count as arrived. An
+accepted completion with a status other than Successful Completion fails its
+read and ends it, because no completion follows such a status. A reserved
+status is handled as UR. A completion with Configuration Request Retry Status
+(CRS) is an unexpected completion, because CRS answers only configuration
+requests and this block sends none.
+
+A completion names a read when its tag is outstanding, its requester ID names
+the function that owns the tag and its protection equals the protection of
+the read's MRd. A completion that names a read that has not failed, but fails
+a condition above, is dropped and logged as an unexpected completion. Its
+status and poison bit still act on the read as the table below gives, when a
+clear completion is looked up and when a stream completion's tag verifies.
+Its bytes do not count toward the retirement of the tag.
+
+==========================================  ==================================================
+Completion that names a read, not accepted  Effect on the read
+==========================================  ==================================================
+UR, CA, reserved status or CRS              Fails and ends it, whatever the byte count and
+                                            lower address
+Poisoned Successful Completion              Fails it. The tag still expects the bytes that it
+                                            expected before
+Successful Completion                       None
+==========================================  ==================================================
+
+A completion that names no read leaves every read as it was, whatever its
+status. A CRS completion for a stream read that arrives in the clear or on
+another stream is therefore only logged as unexpected, and the read finishes
+with the completions that the host still owes. A completion on another stream
+passes the stream checks of that stream and moves its counter.
 
 A tag retires when every byte of its read has arrived and its R beats have
 left on ``s_dma``. A read that has failed keeps its tag on the same terms.
 The completions that arrive for it after the failure are dropped without
 logging. Each of them whose byte count and lower address agree with the bytes
 the tag still expects counts toward the retirement, whatever its length and
-wherever it ends, and the others do not count. The tag therefore retires as
+wherever it ends, and the others do not count. One with a status other than
+Successful Completion, CRS included, ends the read whatever its byte count and
+lower address, once it passes its stream checks. The tag therefore retires as
 soon as its last expected byte has arrived, or its last R beat has left when
 that is later. A read ended by a status other than Successful Completion
 expects no more bytes and retires once its R beats have left. When the
@@ -1390,7 +1416,8 @@ A completion that a failed stream drops (section 8.4) counts toward the
 retirement of its tag in the same way, when it names an outstanding tag of
 its function with the read's protection and its byte count and lower address
 agree with the bytes the tag still expects. This holds also when it was
-looked up before the failure and its verdict comes after it. An UNLOCK after
+looked up before the failure and its verdict comes after it. Its status is
+not verified, so it never ends the read. An UNLOCK after
 a stream failure therefore waits only for the completions that the host
 still owes, and for a completion timeout only when the host sends none of
 them.
@@ -1486,12 +1513,12 @@ Completion timeout                                            DMA unit          
 ============================================================  =====================  ======================
 
 A completion received with UR or CA status is reported as well, by the
-router for a clear completion that passes the checks of section 8.2 up to the
-tag lookup, and by the receive stream engine for a stream completion that
-passes them and whose tag verifies. It sets REC_MASTER_ABORT or
-REC_TARGET_ABORT (section 13.4) and is not an AER error. A completion with
-CRS status that passes the same checks is reported by the same unit as an
-unexpected completion. The router never sends a CA completion.
+router for a clear completion that section 8.2 accepts, and by the receive
+stream engine for a stream completion that section 8.2 accepts and whose tag
+verifies. It sets REC_MASTER_ABORT or REC_TARGET_ABORT (section 13.4) and is
+not an AER error. A completion with CRS status that names a read (section
+8.2) is reported by the same unit as an unexpected completion, whatever its
+byte count and lower address. The router never sends a CA completion.
 
 The header is logged in header log order (section 13.3), without the stream
 prefix. DW 3 of a 3 DW header logs as zero.
@@ -1514,6 +1541,10 @@ The rules below decide which errors a TLP reports.
 - A stream failure is reported once, with the TLP that caused it. Later TLPs
   dropped on the failed stream are not reported. Every TLP on an inactive
   stream, or on a stream number of STREAM_N or more, is reported.
+- A completion that names a read but is not accepted, other than CRS, is
+  reported by the router at once as an unexpected completion only. It is
+  not reported as poisoned and sets neither REC_MASTER_ABORT nor
+  REC_TARGET_ABORT.
 - Completions dropped without logging by section 8.2 report nothing.
 - A configuration request with a stream prefix reports an unsupported
   request only, because it skips the stream checks.
@@ -1561,11 +1592,14 @@ Configuration write     Cpl, Successful Completion
 MMIO read               CplD per 64-byte aligned block in address order, byte count
                         and lower address per the PCIe rules
 MSI-X table, PBA read   CplD of 1 or 2 DW, Successful Completion (section 13.1)
-UR, CA                  Cpl without data. For a memory read, byte count is the
-                        request's and lower address is its address [6:0], else
-                        byte count 4 and lower address 0. When earlier blocks of
-                        the read were completed, byte count is the bytes still
-                        owed and lower address is that of the failing block
+UR, CA                  Cpl without data. For a memory read, byte count is that
+                        of the request's length and byte enables (1 for one DW
+                        with no byte enabled) and lower address is bits [6:0] of
+                        the address of its first enabled byte (the DW address
+                        when no byte is enabled), else byte count 4 and lower
+                        address 0. When earlier blocks of the read were
+                        completed, byte count is the bytes still owed and lower
+                        address is that of the failing block
 ======================  =========================================================
 
 9.3 Arbitration and credits
