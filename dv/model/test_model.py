@@ -607,7 +607,7 @@ def other_types_and_messages():
     assert ep.cfg.aer[0].status == 1 << aer.UNSUP
     locked = tlps.pack(tlps.request(TlpType.MEM_READ_LOCKED, 0, 0x80000106, 8, fbe=0xC))
     disp = ep.receive(locked)
-    assert disp.completion.byte_count == 2 and disp.completion.lower_address == 0x04
+    assert disp.completion.byte_count == 2 and disp.completion.lower_address == 0x06
     atomic = tlps.pack(tlps.request(TlpType.FETCH_ADD, 0, 0x80000100, 9, bytes(8), fbe=0))
     assert ep.receive(atomic).credits["npd"] == 1
     vendor = tlps.message(0, tlps.MSG_VENDOR_1)
@@ -782,6 +782,116 @@ def poisoned_off_the_completion_boundary():
     env.submit(env.host_cpl_take(5, poison=True))
     assert not last_disp(env).accepted and mrd["failed"] and mrd["got"] == 100
     assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+
+
+@case
+def error_status_off_the_bytes():
+    # UR, CA or a reserved status off the bytes: unexpected, and the read ends
+    for status, count_off, lower_off in ((tlps.CPL_UR, -4, 0), (tlps.CPL_CA, 0, 4), (5, 4, 0)):
+        env, mrd = one_read()
+        env.submit(env.host_cpl_take(5, status=status, count_off=count_off,
+                                     lower_off=lower_off))
+        assert not last_disp(env).accepted and mrd["failed"] and mrd["ended"]
+        assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+        assert not env.ep.cfg.funcs[0].status_err & (aer.REC_MASTER_ABORT
+                                                     | aer.REC_TARGET_ABORT)
+        env.r_done(mrd)
+        assert 5 not in env.dma_mrd_by_tag and not env.failed_retired
+
+    # after a first completion, a UR with the byte count of the whole read
+    env, mrd = one_read()
+    env.submit(env.host_cpl_pop())
+    env.submit(env.host_cpl_take(5, status=tlps.CPL_UR, count_off=64, lower_off=-64))
+    assert mrd["failed"] and mrd["ended"] and mrd["got"] == 64
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+
+    # on the stream: logged at once, and the read ends only when the tag verifies
+    env, mrd = bound_read()
+    env.submit(env.host_cpl_take(5, status=tlps.CPL_CA, count_off=4))
+    assert mrd["failed"] and mrd["ended"] and env.ep.state[0] == 2
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+    env, mrd = bound_read()
+    env.submit(env.host_cpl_take(5, status=tlps.CPL_CA, count_off=4, copy=True, bad_tag=True))
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP | 1 << aer.IDE
+    assert env.ep.failed[1] and not mrd.get("ended")
+
+
+@case
+def error_status_after_a_failure():
+    # after a break of the completion boundary any error status ends the read silently
+    for count_off in (0, 8):
+        env = Environment(Params("large"), 7)
+        for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+            env.ep.config_write(0, off, be, val, 2)
+        env.cpl_cuts = [32]
+        env.dma_read(3, 0, 0x4000, 4)
+        env.tx_mrd(tlps.mem_read(0, 0x4000, 256, 5), 0, None, 10)
+        mrd = env.dma_mrd_by_tag[5][1]
+        env.submit(env.host_cpl_take(5))
+        assert mrd["failed"] and mrd["got"] == 32
+        env.submit(env.host_cpl_take(5, status=tlps.CPL_CA, count_off=count_off))
+        assert last_disp(env).reason == "after failure" and mrd["ended"]
+        assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+        assert not env.ep.cfg.funcs[0].status_err & aer.REC_TARGET_ABORT
+        env.r_done(mrd)
+        assert 5 not in env.dma_mrd_by_tag
+
+
+@case
+def poisoned_off_the_bytes():
+    # unexpected, the read fails, and the host's own completions retire the tag
+    env, mrd = one_read()
+    env.submit(env.host_cpl_take(5, poison=True, copy=True, count_off=4))
+    assert not last_disp(env).accepted and mrd["failed"] and not mrd.get("ended")
+    assert mrd.get("got", 0) == 0 and env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+    env.r_done(mrd)
+    assert 5 in env.dma_mrd_by_tag
+    while env.host_cpl:
+        env.submit(env.host_cpl_pop())
+    assert 5 not in env.dma_mrd_by_tag and env.failed_retired == {5}
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+
+    # on the stream: the read fails at the tag verdict
+    env, mrd = bound_read()
+    env.submit(env.host_cpl_take(5, poison=True, copy=True, lower_off=4))
+    assert mrd["failed"] and env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+
+
+@case
+def crs_off_the_protection():
+    # on another active stream: unexpected, stream 2 moves on, the read goes on
+    env, mrd = bound_read()
+    env.submit(env.host_cpl_take(5, status=tlps.CPL_CRS, copy=True, stream=2))
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+    assert env.ep.rx_next[(2, 2, 0)] == 0x41 and not env.ep.failed[2]
+    assert not mrd.get("failed")
+    while env.host_cpl:
+        env.submit(env.host_cpl_pop())
+    assert mrd["got"] == 256 and env.failed == 0
+
+    # CRS on a stream for a clear read
+    env, mrd = one_read()
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.make_key(direction, 2, sub, 0, 0x40)
+            env.key_loaded(direction, 2, sub, 0)
+    assert env.ep.command(8, 0, 2, 0) == 0
+    env.submit(env.host_cpl_take(5, status=tlps.CPL_CRS, copy=True, stream=2))
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP and not mrd.get("failed")
+
+
+@case
+def block_error_lower_address():
+    # the first enabled byte, or the DW address when none is enabled
+    env = Environment(Params("large"), 3)
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    for nbytes, fbe, count, lower in ((8, 0xC, 6, 0x46), (8, 0x8, 5, 0x47), (4, 0x0, 1, 0x44)):
+        tlp = tlps.mem_read(0, 0x70000044, nbytes, 3)
+        tlp.first_be = fbe
+        disp = env.ep.receive(tlps.pack(tlp))
+        assert disp.action == "ur"
+        assert (disp.completion.byte_count, disp.completion.lower_address) == (count, lower)
 
 
 @case

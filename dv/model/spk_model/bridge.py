@@ -204,7 +204,9 @@ def _cpl_take(args):
     data = env.host_cpl_take(tag, bad_tag="bad_tag" in opts, stream=stream,
                              clear="clear" in opts, garbage="garbage" in opts,
                              status=_int(opts["status"]) if "status" in opts else None,
-                             poison="poison" in opts)
+                             poison="poison" in opts, copy="copy" in opts,
+                             count_off=_int(opts.get("count_off", "0")),
+                             lower_off=_int(opts.get("lower_off", "0")))
     return _send(data)
 
 

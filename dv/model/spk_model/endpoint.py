@@ -675,13 +675,11 @@ class Endpoint:
         result.func = target
         completer = self.cfg.rid(target if target is not None else 0)
         if cls == "locked":
-            count, lower = tlp.get_be_byte_count() or 1, tlp.address & 0x7F
+            count, lower = tlp.get_be_byte_count() or 1, first_byte_lower(tlp)
         else:
             count, lower = 4, 0
         result.completion = tlps.completion(completer, tlp.requester_id, tlp.tag, tlps.CPL_UR,
                                             count, lower, attr=tlp.attr, tc=tlp.tc)
-        if cls == "locked":
-            result.completion.lower_alt = (tlp.address + tlp.get_first_be_offset()) & 0x7F
         result.completion_stream = self.protection(target) if target is not None else None
         return result
 
@@ -770,9 +768,9 @@ class Endpoint:
                 completer = self.cfg.rid(f if f is not None else 0)
                 result.completion = tlps.completion(
                     completer, tlp.requester_id, tlp.tag, tlps.CPL_UR,
-                    tlp.get_be_byte_count() or 1, addr & 0x7F, attr=tlp.attr, tc=tlp.tc)
+                    tlp.get_be_byte_count() or 1, first_byte_lower(tlp), attr=tlp.attr,
+                    tc=tlp.tc)
                 result.completion_stream = self.protection(f) if f is not None else None
-                result.lower_alt = (addr + tlp.get_first_be_offset()) & 0x7F
             return result
 
         offset = addr - self.cfg.func_bar(f)
@@ -801,8 +799,8 @@ class Endpoint:
                 result.action = "ca"
                 result.completion = tlps.completion(
                     self.cfg.rid(f), tlp.requester_id, tlp.tag, tlps.CPL_CA,
-                    tlp.get_be_byte_count() or 1, tlp.address & 0x7F, attr=tlp.attr, tc=tlp.tc)
-                result.completion.lower_alt = (tlp.address + tlp.get_first_be_offset()) & 0x7F
+                    tlp.get_be_byte_count() or 1, first_byte_lower(tlp), attr=tlp.attr,
+                    tc=tlp.tc)
                 result.completion_stream = self.protection(f)
             return result
         result.action = "msix"
@@ -844,6 +842,13 @@ def logged_header(result):
 # ----------------------------------------------------------------------------
 # MMIO transaction shapes
 # ----------------------------------------------------------------------------
+def first_byte_lower(tlp):
+    """Lower address of a memory read's UR or CA: its first enabled byte, or the
+    DW address when no byte is enabled."""
+    offset = tlp.get_first_be_offset() if tlp.first_be else 0
+    return (tlp.address + offset) & 0x7F
+
+
 def malformed_memory(tlp):
     """Checks of the parser: payload over 256 bytes or a 4 KiB crossing."""
     if tlps.kind(tlp) == "mwr" and tlp.length > 64:

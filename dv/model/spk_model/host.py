@@ -6,7 +6,7 @@ import random
 import sys
 
 from . import aer, tlps, wire
-from .endpoint import RX, TX, Endpoint, logged_header
+from .endpoint import RX, TX, Endpoint, first_byte_lower, logged_header
 
 HOST_RID = 0x0000
 RESP_OKAY, RESP_SLVERR = 0, 2
@@ -652,11 +652,7 @@ class Environment:
                   "length", "bcm", "ep")
         for name in fields:
             a, b = getattr(got, name), getattr(expect, name)
-            if name == "lower_address" and hasattr(expect, "lower_alt"):
-                ok = a in (b, expect.lower_alt)
-            else:
-                ok = a == b
-            self.check(ok, "completion tag %#x field %s is %s, expected %s"
+            self.check(a == b, "completion tag %#x field %s is %s, expected %s"
                        % (expect.tag, name, a, b))
         self.check(int(got.attr) == int(expect.attr), "completion attr")
         self.check(int(got.completer_id) == int(expect.completer_id),
@@ -805,19 +801,17 @@ class Environment:
     def mmio_error_completion(self, tlp, entry, protection):
         req = entry["tlp"]
         byte_count = req.get_be_byte_count() or 1
-        lower = req.address & 0x7F
-        lower_alt = (req.address + req.get_first_be_offset()) & 0x7F
+        lower = first_byte_lower(req)
         index = entry.get("error_at", 0)
         if index > 0:
             # after partial completions the error carries the bytes still owed
             # and the address of the failing block (section 9.2)
             block = entry["disp"].read_blocks[index]
             byte_count = block["byte_count"]
-            lower = lower_alt = block["lower"]
+            lower = block["lower"]
         expect = tlps.completion(self.ep.cfg.rid(entry["func"]), req.requester_id, req.tag,
                                  entry["error_status"], byte_count, lower,
                                  attr=req.attr, tc=req.tc)
-        expect.lower_alt = lower_alt
         self.compare_completion(tlp, expect)
         self.check(protection == entry["disp"].completion_stream,
                    "error completion protection %s, expected %s"
@@ -1161,18 +1155,24 @@ class Environment:
                         record["lenient"] = True
 
     def host_cpl_take(self, tag, bad_tag=False, stream=None, clear=False, garbage=False,
-                      status=None, poison=False):
+                      status=None, poison=False, count_off=0, lower_off=0, copy=False):
+        """count_off and lower_off move the byte count and lower address off the
+        bytes the read expects, and copy sends a completion the host adds to
+        those it owes."""
         item = self.host_cpl[tag][0] if tag is not None else self.last_taken
+        count = (item["tlp"].byte_count + count_off) & 0xFFF
+        lower = (item["tlp"].lower_address + lower_off) & 0x7F
         if status is not None:
             # An error status ends the read, so the rest of its completions go
             tlp = item["tlp"]
-            del self.host_cpl[tag]
+            if not copy:
+                del self.host_cpl[tag]
             known = status if status in tlps.CPL_STATUSES else tlps.CPL_UR
             ended = tlps.completion(tlp.completer_id, tlp.requester_id, tlp.tag, known,
-                                    tlp.byte_count, tlp.lower_address)
+                                    count, lower)
             prot = None if clear else (item["stream"] if stream is None else stream)
-            return self.protect(ended, prot, status=status)
-        if tag is not None and not garbage:
+            return self.protect(ended, prot, status=status, bad_tag=bad_tag)
+        if tag is not None and not garbage and not copy:
             self.last_taken = item
             self.host_cpl[tag].pop(0)
             if not self.host_cpl[tag]:
@@ -1182,10 +1182,10 @@ class Environment:
             tlp = tlps.completion(tlp.completer_id, tlp.requester_id, tlp.tag, tlps.CPL_SC,
                                   tlp.byte_count, tlp.lower_address,
                                   bytes(self.rng.getrandbits(8) for _ in range(len(tlp.data))))
-        if poison:
+        if poison or count_off or lower_off:
             tlp = tlps.completion(tlp.completer_id, tlp.requester_id, tlp.tag, tlps.CPL_SC,
-                                  tlp.byte_count, tlp.lower_address, bytes(tlp.data))
-            tlp.ep = 1
+                                  count, lower, bytes(tlp.data))
+            tlp.ep = int(poison)
         prot = None if clear else (item["stream"] if stream is None else stream)
         return self.protect(tlp, prot, bad_tag=bad_tag)
 
@@ -1241,6 +1241,9 @@ class Environment:
             return "unexpected"
         if named and mrd.get("failed"):
             disp.reason = "after failure"
+            if status != tlps.CPL_SC:
+                # ends the read once its stream checks pass
+                return "after failure end"
             self.count_bytes(mrd, tlp)
             self.retire(tlp.tag)
             return "after failure"
@@ -1257,6 +1260,10 @@ class Environment:
         if not ok:
             disp.reason = "unexpected completion"
             self.log_unexpected(func, header)
+            # Once its stream checks pass, an error status or poison that names
+            # the read still fails it, and an error status ends it
+            if named and (status != tlps.CPL_SC or tlp.ep):
+                return "unexpected named"
             return "unexpected"
 
         # The root port splits a read only at its 64-byte completion boundary.
@@ -1318,6 +1325,12 @@ class Environment:
             disp.reason = "unexpected completion"
             mrd["failed"] = mrd["ended"] = True
             self.log_unexpected(func, logged_header(disp))
+            return
+        if disp.lookup in ("unexpected named", "after failure end"):
+            mrd["failed"] = True
+            if status != tlps.CPL_SC:
+                mrd["ended"] = True
+            self.retire(tlp.tag)
             return
         if disp.lookup != "accept":
             return
