@@ -1344,7 +1344,8 @@ completion.
 - The rows of the read slot that it writes are not claimed by an earlier
   completion.
 - Its byte count and lower address agree with the bytes the tag still
-  expects.
+  expects. This is asked only of a Successful Completion that is not
+  poisoned, because no other completion writes data into the slot.
 
 The root port splits a read only at its read completion boundary of 64
 bytes. A Successful Completion that names an outstanding tag of its function
@@ -1356,38 +1357,25 @@ Its bytes count as arrived.
 An accepted completion claims its rows. Its data is written into the slot,
 and the rows become valid when its tag verifies. A completion whose tag fails
 fails its read, and its bytes count as arrived. Its status and poison bit are
-not acted on, because a TLP that fails its tag may carry any header, so a
-UR, CA or CRS completion whose tag fails does not end its read. An accepted
-poisoned completion fails its read, and its bytes count as arrived. An
+not acted on, because a TLP that fails its tag may carry any header, so a UR,
+CA or CRS completion whose tag fails does not end its read. An accepted
+poisoned completion fails its read, and its bytes count as arrived when its
+byte count and lower address agree with the bytes the tag still expects. An
 accepted completion with a status other than Successful Completion fails its
-read and ends it, because no completion follows such a status. A reserved
-status is handled as UR. A completion with Configuration Request Retry Status
-(CRS) is an unexpected completion, because CRS answers only configuration
-requests and this block sends none.
+read and ends it, whatever its byte count and lower address, because no
+completion follows such a status. A reserved status is handled as UR. A
+completion with Configuration Request Retry Status (CRS) is an unexpected
+completion, because CRS answers only configuration requests and this block
+sends none. When it names a read it still fails and ends that read, whatever
+its byte count and lower address.
 
 A completion names a read when its tag is outstanding, its requester ID names
 the function that owns the tag and its protection equals the protection of
-the read's MRd. A completion that names a read that has not failed, but fails
-a condition above, is dropped and logged as an unexpected completion. Its
-status and poison bit still act on the read as the table below gives, when a
-clear completion is looked up and when a stream completion's tag verifies.
-Its bytes do not count toward the retirement of the tag.
-
-==========================================  ==================================================
-Completion that names a read, not accepted  Effect on the read
-==========================================  ==================================================
-UR, CA, reserved status or CRS              Fails and ends it, whatever the byte count and
-                                            lower address
-Poisoned Successful Completion              Fails it. The tag still expects the bytes that it
-                                            expected before
-Successful Completion                       None
-==========================================  ==================================================
-
-A completion that names no read leaves every read as it was, whatever its
-status. A CRS completion for a stream read that arrives in the clear or on
-another stream is therefore only logged as unexpected, and the read finishes
-with the completions that the host still owes. A completion on another stream
-passes the stream checks of that stream and moves its counter.
+the read's MRd. A completion that names no read leaves every read as it was,
+whatever its status. A CRS completion for a stream read that arrives in the
+clear or on another stream is therefore only logged as unexpected, and the
+read finishes with the completions that the host still owes. A completion on
+another stream passes the stream checks of that stream and moves its counter.
 
 A tag retires when every byte of its read has arrived and its R beats have
 left on ``s_dma``. A read that has failed keeps its tag on the same terms.
@@ -1541,10 +1529,6 @@ The rules below decide which errors a TLP reports.
 - A stream failure is reported once, with the TLP that caused it. Later TLPs
   dropped on the failed stream are not reported. Every TLP on an inactive
   stream, or on a stream number of STREAM_N or more, is reported.
-- A completion that names a read but is not accepted, other than CRS, is
-  reported by the router at once as an unexpected completion only. It is
-  not reported as poisoned and sets neither REC_MASTER_ABORT nor
-  REC_TARGET_ABORT.
 - Completions dropped without logging by section 8.2 report nothing.
 - A configuration request with a stream prefix reports an unsupported
   request only, because it skips the stream checks.

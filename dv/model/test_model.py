@@ -786,15 +786,15 @@ def poisoned_off_the_completion_boundary():
 
 @case
 def error_status_off_the_bytes():
-    # UR, CA or a reserved status off the bytes: unexpected, and the read ends
-    for status, count_off, lower_off in ((tlps.CPL_UR, -4, 0), (tlps.CPL_CA, 0, 4), (5, 4, 0)):
+    # UR, CA or a reserved status off the bytes: taken by its status, read ended
+    for status, count_off, lower_off, bit in ((tlps.CPL_UR, -4, 0, aer.REC_MASTER_ABORT),
+                                              (tlps.CPL_CA, 0, 4, aer.REC_TARGET_ABORT),
+                                              (5, 4, 0, aer.REC_MASTER_ABORT)):
         env, mrd = one_read()
         env.submit(env.host_cpl_take(5, status=status, count_off=count_off,
                                      lower_off=lower_off))
-        assert not last_disp(env).accepted and mrd["failed"] and mrd["ended"]
-        assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
-        assert not env.ep.cfg.funcs[0].status_err & (aer.REC_MASTER_ABORT
-                                                     | aer.REC_TARGET_ABORT)
+        assert last_disp(env).accepted and mrd["failed"] and mrd["ended"]
+        assert env.ep.cfg.aer[0].status == 0 and env.ep.cfg.funcs[0].status_err == bit
         env.r_done(mrd)
         assert 5 not in env.dma_mrd_by_tag and not env.failed_retired
 
@@ -803,17 +803,30 @@ def error_status_off_the_bytes():
     env.submit(env.host_cpl_pop())
     env.submit(env.host_cpl_take(5, status=tlps.CPL_UR, count_off=64, lower_off=-64))
     assert mrd["failed"] and mrd["ended"] and mrd["got"] == 64
+    assert env.ep.cfg.aer[0].status == 0
+
+    # poisoned UR off the bytes: logged as poisoned, read ended
+    env, mrd = one_read()
+    env.submit(env.host_cpl_take(5, status=tlps.CPL_UR, poison=True, lower_off=8))
+    assert mrd["failed"] and mrd["ended"]
+    assert env.ep.cfg.aer[0].status == 1 << aer.POISON
+    assert not env.ep.cfg.funcs[0].status_err & aer.REC_MASTER_ABORT
+
+    # CRS off the bytes on the read's stream: unexpected, read ended
+    env, mrd = bound_read()
+    env.submit(env.host_cpl_take(5, status=tlps.CPL_CRS, count_off=8))
+    assert mrd["failed"] and mrd["ended"]
     assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
 
-    # on the stream: logged at once, and the read ends only when the tag verifies
+    # on the stream the read ends only when the tag verifies
     env, mrd = bound_read()
     env.submit(env.host_cpl_take(5, status=tlps.CPL_CA, count_off=4))
     assert mrd["failed"] and mrd["ended"] and env.ep.state[0] == 2
-    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+    assert env.ep.cfg.funcs[0].status_err & aer.REC_TARGET_ABORT
     env, mrd = bound_read()
     env.submit(env.host_cpl_take(5, status=tlps.CPL_CA, count_off=4, copy=True, bad_tag=True))
-    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP | 1 << aer.IDE
-    assert env.ep.failed[1] and not mrd.get("ended")
+    assert env.ep.cfg.aer[0].status == 1 << aer.IDE
+    assert env.ep.failed[1] and mrd["failed"] and not mrd.get("ended")
 
 
 @case
@@ -839,22 +852,22 @@ def error_status_after_a_failure():
 
 @case
 def poisoned_off_the_bytes():
-    # unexpected, the read fails, and the host's own completions retire the tag
+    # logged as poisoned, the read fails, and the host's own completions retire the tag
     env, mrd = one_read()
     env.submit(env.host_cpl_take(5, poison=True, copy=True, count_off=4))
-    assert not last_disp(env).accepted and mrd["failed"] and not mrd.get("ended")
-    assert mrd.get("got", 0) == 0 and env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+    assert last_disp(env).accepted and mrd["failed"] and not mrd.get("ended")
+    assert mrd.get("got", 0) == 0 and env.ep.cfg.aer[0].status == 1 << aer.POISON
     env.r_done(mrd)
     assert 5 in env.dma_mrd_by_tag
     while env.host_cpl:
         env.submit(env.host_cpl_pop())
     assert 5 not in env.dma_mrd_by_tag and env.failed_retired == {5}
-    assert env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+    assert env.ep.cfg.aer[0].status == 1 << aer.POISON
 
     # on the stream: the read fails at the tag verdict
     env, mrd = bound_read()
     env.submit(env.host_cpl_take(5, poison=True, copy=True, lower_off=4))
-    assert mrd["failed"] and env.ep.cfg.aer[0].status == 1 << aer.UNX_COMP
+    assert mrd["failed"] and env.ep.cfg.aer[0].status == 1 << aer.POISON
 
 
 @case

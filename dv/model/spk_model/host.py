@@ -1170,6 +1170,7 @@ class Environment:
             known = status if status in tlps.CPL_STATUSES else tlps.CPL_UR
             ended = tlps.completion(tlp.completer_id, tlp.requester_id, tlp.tag, known,
                                     count, lower)
+            ended.ep = int(poison)
             prot = None if clear else (item["stream"] if stream is None else stream)
             return self.protect(ended, prot, status=status, bad_tag=bad_tag)
         if tag is not None and not garbage and not copy:
@@ -1252,23 +1253,22 @@ class Environment:
         if status == tlps.CPL_CRS and named:
             return "crs"
 
+        # Byte count and lower address bind only a Successful Completion that
+        # is not poisoned, since no other completion writes data
         ok = False
         if named:
             remaining = mrd["len"] - mrd.get("got", 0)
             next_addr = mrd["addr"] + mrd.get("got", 0)
-            ok = tlp.byte_count == remaining and tlp.lower_address == next_addr & 0x7F
+            disp.agree = tlp.byte_count == remaining and tlp.lower_address == next_addr & 0x7F
+            ok = disp.agree or status != tlps.CPL_SC or bool(tlp.ep)
         if not ok:
             disp.reason = "unexpected completion"
             self.log_unexpected(func, header)
-            # Once its stream checks pass, an error status or poison that names
-            # the read still fails it, and an error status ends it
-            if named and (status != tlps.CPL_SC or tlp.ep):
-                return "unexpected named"
             return "unexpected"
 
         # The root port splits a read only at its 64-byte completion boundary.
         # The breaking completion's bytes count as arrived.
-        if status == tlps.CPL_SC and len(tlp.data) < remaining \
+        if status == tlps.CPL_SC and disp.agree and len(tlp.data) < remaining \
                 and (next_addr + len(tlp.data)) % 64:
             disp.reason = "unexpected completion"
             mrd["failed"] = True
@@ -1326,7 +1326,7 @@ class Environment:
             mrd["failed"] = mrd["ended"] = True
             self.log_unexpected(func, logged_header(disp))
             return
-        if disp.lookup in ("unexpected named", "after failure end"):
+        if disp.lookup == "after failure end":
             mrd["failed"] = True
             if status != tlps.CPL_SC:
                 mrd["ended"] = True
@@ -1342,7 +1342,8 @@ class Environment:
         # A poisoned completion logs as poisoned only, and its status still ends the read
         if tlp.ep:
             mrd["failed"] = True
-            mrd["got"] = mrd.get("got", 0) + len(tlp.data)
+            if disp.agree:
+                mrd["got"] = mrd.get("got", 0) + len(tlp.data)
             if status != tlps.CPL_SC:
                 mrd["ended"] = True
             self.ep.log_error(func, aer.POISON, logged_header(disp))
