@@ -697,6 +697,7 @@ module tb;
   `include "spk_tb_tests_keys.svh"
   `include "spk_tb_tests_random.svh"
   `include "spk_tb_tests_cover.svh"
+  `include "spk_tb_tests_cpl.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -740,6 +741,7 @@ module tb;
       "top-keyset-beat", "top-lock-beat", "top-tag-fail", "top-counter-queue",
           "top-flr-reassign", "top-fence-write", "top-lock-wait":
         return GROUP_LOCK;
+      "top-cpl-status-edge", "top-cpl-status-edge-small": return GROUP_LOCK;
       "top-fence-error", "top-fence-flr", "top-fence-stop", "top-fence-flr-error",
           "top-fence-pf-reset", "top-fence-vf-disable":
         return GROUP_FENCE;
@@ -821,6 +823,7 @@ module tb;
             "top-flr-reassign": test_flr_reassign();
             "top-fence-write": test_fence_write();
             "top-lock-wait": test_lock_wait();
+            "top-cpl-status-edge", "top-cpl-status-edge-small": test_cpl_status_edge();
           endcase
         join
       GROUP_FENCE:

@@ -19,7 +19,7 @@ TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_pe
                 $(TOP_DIR)/spk_tb_bridge.c $(TOP_DIR)/spk_tb_opt.mk
 TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh \
                 $(TOP_DIR)/spk_tb_tests_keys.svh $(TOP_DIR)/spk_tb_tests_random.svh \
-                $(TOP_DIR)/spk_tb_tests_cover.svh
+                $(TOP_DIR)/spk_tb_tests_cover.svh $(TOP_DIR)/spk_tb_tests_cpl.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -205,6 +205,12 @@ TOP_CASES += \
 TOP_CASES += \
     top-np-drain:large:83:2700000 \
     top-np-drain-small:small:84:2700000
+
+# Completion statuses and poison off the bytes that their read expects, and
+# CRS on and off the read's protection
+TOP_CASES += \
+    top-cpl-status-edge:large:87:60000 \
+    top-cpl-status-edge-small:small:88:60000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
