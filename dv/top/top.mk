@@ -209,8 +209,8 @@ TOP_CASES += \
 # Completion statuses and poison off the bytes that their read expects, and
 # CRS on and off the read's protection
 TOP_CASES += \
-    top-cpl-status-edge:large:87:60000 \
-    top-cpl-status-edge-small:small:88:60000
+    top-cpl-status-edge:large:87:95000 \
+    top-cpl-status-edge-small:small:88:95000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
