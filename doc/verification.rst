@@ -114,9 +114,9 @@ top-fence-write, top-fence-*                   Fences, scrub, discard and reset 
 top-cpl-split                                  Read completion boundary, the rest of a failed read and
                                                the reuse of its tag
 top-cpl-status-edge                            UR, CA, CRS and poisoned completions off the bytes or the
-                                               protection of their read, with their logs, R responses
-                                               and the reuse of every tag, and the lower address of the
-                                               block's own UR and CA
+                                               protection of their read, CRS and UR whose tag fails,
+                                               with their logs, R responses and the reuse of every tag,
+                                               and the lower address of the block's own UR and CA
 top-cpl-status-edge-small                      The same test in the small build
 top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start
 top-rx-status                                  Completion statuses, poisoned data, clear messages and

@@ -29,6 +29,22 @@ task automatic edge_case(input int func, input string how);
   edge_finish(func);
 endtask
 
+// An error status with a bad tag on VF 2's stream 1, followed at once by the
+// host's own completions, then the stream torn down and VF 2 unlocked
+task automatic edge_bad_tag(input int status);
+  edge_read(2);
+  rx_cpl($sformatf("func=2 status=%0d copy bad_tag", status));
+  cpl_pump = 1;
+  wait_idle();
+  check_stream_status(1);
+  check_stream_status(2);
+  check_if_status(2);
+  fw_cmd(OP_STREAM_OFF, 0, 1);
+  fw_cmd(OP_UNLOCK, 2);
+  check_if_status(2);
+  aer_check(2);
+endtask
+
 // Every tag is taken by reads held without completions, then answered
 task automatic edge_all_tags(input int func_a, input int func_b);
   int seen;
@@ -129,19 +145,12 @@ task automatic test_cpl_status_edge();
   // every tag retired
   edge_all_tags(0, 2);
 
-  // CRS on the read's stream with a bad tag fails the stream and the read. The
-  // function's completions would be dropped on the failed stream, so its log
-  // is read once UNLOCK has unbound it.
-  edge_read(2);
-  rx_cpl("func=2 status=2 copy bad_tag");
-  cpl_pump = 1;
-  wait_idle();
-  check_stream_status(1);
-  check_stream_status(2);
-  check_if_status(2);
-  fw_cmd(OP_STREAM_OFF, 0, 1);
-  fw_cmd(OP_UNLOCK, 2);
-  check_if_status(2);
-  aer_check(2);
+  // CRS, then UR, on the read's stream with a bad tag fail the stream and the
+  // read. The function's completions would be dropped on the failed stream,
+  // so its log is read once UNLOCK has unbound it.
+  edge_bad_tag(2);
+  stream_up(1);
+  bring_up(2, 1);
+  edge_bad_tag(1);
   edge_all_tags(0, 1);
 endtask

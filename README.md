@@ -242,7 +242,7 @@ Failing tests:
 - test-top-perf-posted: `s_rx` shows 85.49% idle beats with 256-byte
   posted writes, against 5%, as the missed target below explains. `m_tx`
   shows 0.00%.
-- test-top-cpl-status-edge and test-top-cpl-status-edge-small: a CRS
+- test-top-cpl-status-edge and test-top-cpl-status-edge-small: a CRS or UR
   completion on the read's stream whose tag fails ends the read before its
   tag verdict. The host's next completion for that read is then logged as an
   unexpected completion and holds the first error pointer and header log,
