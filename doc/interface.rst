@@ -1344,7 +1344,8 @@ completion.
 - The rows of the read slot that it writes are not claimed by an earlier
   completion.
 - Its byte count and lower address agree with the bytes the tag still
-  expects.
+  expects. This is asked only of a Successful Completion that is not
+  poisoned, because no other completion writes data into the slot.
 
 The root port splits a read only at its read completion boundary of 64
 bytes. A Successful Completion that names an outstanding tag of its function
@@ -1355,22 +1356,35 @@ Its bytes count as arrived.
 
 An accepted completion claims its rows. Its data is written into the slot,
 and the rows become valid when its tag verifies. A completion whose tag fails
-fails its read, and its bytes count as arrived. A poisoned completion fails
-its read, and its bytes count as arrived when its byte count and lower
-address agree with the bytes the tag expected. A completion with a status
-other than Successful Completion fails its read and ends it, because no
+fails its read, and its bytes count as arrived. Its status and poison bit are
+not acted on, because a TLP that fails its tag may carry any header, so a UR,
+CA or CRS completion whose tag fails does not end its read. An accepted
+poisoned completion fails its read, and its bytes count as arrived when its
+byte count and lower address agree with the bytes the tag still expects. An
+accepted completion with a status other than Successful Completion fails its
+read and ends it, whatever its byte count and lower address, because no
 completion follows such a status. A reserved status is handled as UR. A
 completion with Configuration Request Retry Status (CRS) is an unexpected
 completion, because CRS answers only configuration requests and this block
-sends none. When it names an outstanding tag of its function it still fails
-and ends that read.
+sends none. When it names a read it still fails and ends that read, whatever
+its byte count and lower address.
+
+A completion names a read when its tag is outstanding, its requester ID names
+the function that owns the tag and its protection equals the protection of
+the read's MRd. A completion that names no read leaves every read as it was,
+whatever its status. A CRS completion for a stream read that arrives in the
+clear or on another stream is therefore only logged as unexpected, and the
+read finishes with the completions that the host still owes. A completion on
+another stream passes the stream checks of that stream and moves its counter.
 
 A tag retires when every byte of its read has arrived and its R beats have
 left on ``s_dma``. A read that has failed keeps its tag on the same terms.
 The completions that arrive for it after the failure are dropped without
 logging. Each of them whose byte count and lower address agree with the bytes
 the tag still expects counts toward the retirement, whatever its length and
-wherever it ends, and the others do not count. The tag therefore retires as
+wherever it ends, and the others do not count. One with a status other than
+Successful Completion, CRS included, ends the read whatever its byte count and
+lower address, once it passes its stream checks. The tag therefore retires as
 soon as its last expected byte has arrived, or its last R beat has left when
 that is later. A read ended by a status other than Successful Completion
 expects no more bytes and retires once its R beats have left. When the
@@ -1390,7 +1404,8 @@ A completion that a failed stream drops (section 8.4) counts toward the
 retirement of its tag in the same way, when it names an outstanding tag of
 its function with the read's protection and its byte count and lower address
 agree with the bytes the tag still expects. This holds also when it was
-looked up before the failure and its verdict comes after it. An UNLOCK after
+looked up before the failure and its verdict comes after it. Its status is
+not verified, so it never ends the read. An UNLOCK after
 a stream failure therefore waits only for the completions that the host
 still owes, and for a completion timeout only when the host sends none of
 them.
@@ -1486,12 +1501,12 @@ Completion timeout                                            DMA unit          
 ============================================================  =====================  ======================
 
 A completion received with UR or CA status is reported as well, by the
-router for a clear completion that passes the checks of section 8.2 up to the
-tag lookup, and by the receive stream engine for a stream completion that
-passes them and whose tag verifies. It sets REC_MASTER_ABORT or
-REC_TARGET_ABORT (section 13.4) and is not an AER error. A completion with
-CRS status that passes the same checks is reported by the same unit as an
-unexpected completion. The router never sends a CA completion.
+router for a clear completion that section 8.2 accepts, and by the receive
+stream engine for a stream completion that section 8.2 accepts and whose tag
+verifies. It sets REC_MASTER_ABORT or REC_TARGET_ABORT (section 13.4) and is
+not an AER error. A completion with CRS status that names a read (section
+8.2) is reported by the same unit as an unexpected completion, whatever its
+byte count and lower address. The router never sends a CA completion.
 
 The header is logged in header log order (section 13.3), without the stream
 prefix. DW 3 of a 3 DW header logs as zero.
@@ -1561,11 +1576,14 @@ Configuration write     Cpl, Successful Completion
 MMIO read               CplD per 64-byte aligned block in address order, byte count
                         and lower address per the PCIe rules
 MSI-X table, PBA read   CplD of 1 or 2 DW, Successful Completion (section 13.1)
-UR, CA                  Cpl without data. For a memory read, byte count is the
-                        request's and lower address is its address [6:0], else
-                        byte count 4 and lower address 0. When earlier blocks of
-                        the read were completed, byte count is the bytes still
-                        owed and lower address is that of the failing block
+UR, CA                  Cpl without data. For a memory read, byte count is that
+                        of the request's length and byte enables (1 for one DW
+                        with no byte enabled) and lower address is bits [6:0] of
+                        the address of its first enabled byte (the DW address
+                        when no byte is enabled), else byte count 4 and lower
+                        address 0. When earlier blocks of the read were
+                        completed, byte count is the bytes still owed and lower
+                        address is that of the failing block
 ======================  =========================================================
 
 9.3 Arbitration and credits

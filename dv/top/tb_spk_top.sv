@@ -698,6 +698,7 @@ module tb;
   `include "spk_tb_tests_random.svh"
   `include "spk_tb_tests_random_block.svh"
   `include "spk_tb_tests_cover.svh"
+  `include "spk_tb_tests_cpl.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -744,6 +745,7 @@ module tb;
           "top-flr-reassign", "top-fence-write", "top-lock-wait", "top-quiesce-tx",
           "top-quiesce-tx-small":
         return GROUP_LOCK;
+      "top-cpl-status-edge", "top-cpl-status-edge-small": return GROUP_LOCK;
       "top-fence-error", "top-fence-flr", "top-fence-stop", "top-fence-flr-error",
           "top-fence-pf-reset", "top-fence-vf-disable":
         return GROUP_FENCE;
@@ -829,6 +831,7 @@ module tb;
             "top-fence-write": test_fence_write();
             "top-lock-wait": test_lock_wait();
             "top-quiesce-tx", "top-quiesce-tx-small": test_quiesce_tx();
+            "top-cpl-status-edge", "top-cpl-status-edge-small": test_cpl_status_edge();
           endcase
         join
       GROUP_FENCE:
