@@ -782,3 +782,36 @@ a GCM unit test seed found the receive faults below.
        which both limits cover.
      - ``make test-gcm``, with the run ``test-gcm-rx_small-seed25`` added
        (failed before the change and passes after it).
+
+10 Completion status after a tag failure
+========================================
+
+The directed test of completion statuses off the bytes or the protection of
+their read found the fault below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A CRS completion on the read's stream whose tag failed ended the
+       read at the lookup, before its verdict. The host's next completion
+       for that read was then logged as an unexpected completion and took
+       the first error pointer and header log, where only the stream
+       failure is logged. UR and CA completions on a stream ended their
+       reads at the lookup in the same way.
+     - medium
+     - A stream completion with a status other than Successful Completion
+       still fails its read at the lookup, but ends it only at a verdict
+       that shows its tag verified. The tag of a read with such a
+       completion in flight does not retire before that verdict
+       (specification section 12.4).
+     - ``make test-top-cpl-status-edge`` and
+       ``make test-top-cpl-status-edge-small`` (failed before the change),
+       ``make test-dma`` (the testbench gives each such completion its
+       verdict some cycles after the lookup), ``make formal-tag-retire``.

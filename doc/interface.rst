@@ -2079,6 +2079,34 @@ last beat. Backpressure anywhere on the path stops the lookup at the router
 while these places are full, so it never raises the count. Two completion
 starts in one beat are looked up in two cycles (section 12.3).
 
+A completion with a status other than Successful Completion ends its read
+at the lookup when it is clear. On a stream it fails its read at the lookup
+but ends it only at its verdict, and only when its tag verified, because a
+TLP that fails its tag may carry any header (section 8.2). The verdict
+register reports every stream completion with such a status on ``ce_*``,
+with its tag, function, stream and whether it verified, one per cycle and in
+lookup order. The tag table marks a read when such a completion names it at
+the lookup, and the tag of a marked read does not retire. A report with the
+read's tag, function and stream clears the mark, and ends the read when the
+completion verified. A ``link_reset`` clears every mark, because it discards
+the completions in flight.
+
+The read was first ended at the lookup on a stream as well. A CRS, UR or CA
+completion on the read's stream whose tag then failed had ended the read
+before its verdict, so the completions that the host still owed for it were
+logged as unexpected completions, and the first of them took the first error
+pointer and header log. Without the mark, a read whose remaining bytes arrive
+before that verdict could retire, and the verdict could then end a later
+read that takes the same tag.
+
+The mark is one bit per tag. Every completion that sets it is on the read's
+stream, so when a second one follows the first in flight, the first either
+verified and ended the read, or failed its tag and failed the stream, which
+drops the second. A first completion that verifies with the discard bit set
+clears the mark without ending the read, and a second one behind it then
+fails the read without ending it, so the tag waits for the completion
+timeout.
+
 Configuration requests leave the beat stream at the router and wait for the
 configuration space in a queue of four entries, which takes one request per
 cycle. The parser's skid, input and output registers and the router's
