@@ -70,7 +70,13 @@ module spk_prove_tag_retire #(
     input wire                        cv_ok,
     input wire [                15:0] cv_pseq,
     input wire                        cv_relaxed,
-    input wire [                15:0] mmio_p_done_seq
+    input wire [                15:0] mmio_p_done_seq,
+    // error status verdicts, unconstrained
+    input wire                        ce_valid,
+    input wire [           TAG_W-1:0] ce_tag,
+    input wire [          FUNC_W-1:0] ce_func,
+    input wire [        STREAM_W-1:0] ce_stream,
+    input wire                        ce_ok
 );
 
   // --------------------------------------------------------------------------
@@ -192,6 +198,11 @@ module spk_prove_tag_retire #(
       .cv_pseq             (cv_pseq),
       .cv_relaxed          (cv_relaxed),
       .mmio_p_done_seq     (mmio_p_done_seq),
+      .ce_valid            (ce_valid),
+      .ce_tag              (ce_tag),
+      .ce_func             (ce_func),
+      .ce_stream           (ce_stream),
+      .ce_ok               (ce_ok),
       .dma_busy            ()
   );
   /* verilator lint_on PINCONNECTEMPTY */

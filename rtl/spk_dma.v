@@ -139,6 +139,13 @@ module spk_dma #(
     input wire             cv_relaxed,
     input wire [     15:0] mmio_p_done_seq,
 
+    // error status of stream completions, once their tags are checked
+    input wire                ce_valid,
+    input wire [   TAG_W-1:0] ce_tag,
+    input wire [  FUNC_W-1:0] ce_func,
+    input wire [STREAM_W-1:0] ce_stream,
+    input wire                ce_ok,
+
     // error events
     output wire              dma_evt_valid,
     output wire [FUNC_W-1:0] dma_evt_func,
@@ -344,6 +351,11 @@ module spk_dma #(
       .cv_pseq           (cv_pseq),
       .cv_relaxed        (cv_relaxed),
       .mmio_p_done_seq   (mmio_p_done_seq),
+      .ce_valid          (ce_valid),
+      .ce_tag            (ce_tag),
+      .ce_func           (ce_func),
+      .ce_stream         (ce_stream),
+      .ce_ok             (ce_ok),
       .sent_valid        (sent_valid),
       .sent_tag          (sent_tag),
       .txr_tag_drop_valid(txr_tag_drop_valid),

@@ -57,6 +57,13 @@ module spk_dma_tags #(
     input wire             cv_relaxed,
     input wire [     15:0] mmio_p_done_seq,
 
+    // error status of stream completions
+    input wire                ce_valid,
+    input wire [   TAG_W-1:0] ce_tag,
+    input wire [  FUNC_W-1:0] ce_func,
+    input wire [STREAM_W-1:0] ce_stream,
+    input wire                ce_ok,
+
     // MRd accepted by the transmit queue
     input wire             sent_valid,
     input wire [TAG_W-1:0] sent_tag,
@@ -143,6 +150,7 @@ module spk_dma_tags #(
   reg                    sent_reg                                           [0:TAG_N-1];
   reg     [         2:0] age_reg                                            [0:TAG_N-1];
   reg                    order_wait_reg                                     [0:TAG_N-1];
+  reg                    status_wait_reg                                    [0:TAG_N-1];
   reg     [ EPOCH_W-1:0] order_epoch_reg                                    [0:TAG_N-1];
 
   // --------------------------------------------------------------------------
@@ -205,8 +213,13 @@ module spk_dma_tags #(
   wire lk_count = lk_next && (lk_orphan || cl_poisoned || lk_split_bad);
   wire lk_claim = lk_fits && !lk_orphan && claim_room;
   wire lk_error = lk_match && (!lk_sc || cl_poisoned || lk_split_bad);
-  // no completion follows an error status
-  wire lk_end_read = lk_match && !lk_sc;
+  // No completion follows an error status. A stream completion fails its
+  // read here but ends it only when its tag verifies, because a TLP that
+  // fails its tag may carry any header, and the tag waits for that verdict.
+  wire lk_end_read = lk_match && !lk_sc && !cl_stream_valid;
+  wire lk_status_wait = lk_match && !lk_sc && cl_stream_valid;
+  wire ce_match = ce_valid && status_wait_reg[ce_tag] && (func_reg[ce_tag] == ce_func) &&
+      prot_valid_reg[ce_tag] && (prot_stream_reg[ce_tag] == ce_stream);
   wire [CNT_W-1:0] lk_rows = cl_len_dw[DW_SHIFT+CNT_W-1:DW_SHIFT];
   wire [LEFT_W-1:0] lk_dws = cl_len_dw[LEFT_W-1:0];
   wire [6:0] lk_step = {cl_len_dw[4:0], 2'b00};
@@ -313,7 +326,7 @@ module spk_dma_tags #(
     for (t = 0; t < TAG_N; t = t + 1) begin
       free_vec[t] = (state_reg[t] == ST_FREE);
       retire_ready[t] = released_reg[t] && sent_reg[t] && (pending_reg[t] == {CNT_W{1'b0}}) &&
-          !ev_counted[t] &&
+          !ev_counted[t] && !status_wait_reg[t] &&
           (((state_reg[t] == ST_LIVE) && (closed_reg[t] || (left_reg[t] == {LEFT_W{1'b0}}))) ||
            ((state_reg[t] == ST_ORPH) && (age_reg[t] >= AGE_ORPHAN) && !timeout_log_reg[t]));
     end
@@ -355,6 +368,8 @@ module spk_dma_tags #(
   reg [TAG_N-1:0] ev_age;
   reg [TAG_N-1:0] waiting;
   reg [TAG_N-1:0] ev_link;
+  reg [TAG_N-1:0] ev_status_wait;
+  reg [TAG_N-1:0] ev_status;
 
   // The hit is decoded on its own, because the release reads it through the
   // ready view and feeds the release event back.
@@ -383,7 +398,10 @@ module spk_dma_tags #(
       // A drop report for a tag whose MRd is still queued here belongs to an
       // earlier use of the tag that timed out, so it is ignored.
       ev_drop[t] = txr_tag_drop_valid && (txr_tag_drop_tag == t[TAG_W-1:0]) && sent_reg[t];
-      ev_close[t] = (lk_end_read && (cl_tag == t[TAG_W-1:0])) || ev_drop[t];
+      ev_status_wait[t] = lk_status_wait && (cl_tag == t[TAG_W-1:0]);
+      ev_status[t] = ce_match && (ce_tag == t[TAG_W-1:0]);
+      ev_close[t] = (lk_end_read && (cl_tag == t[TAG_W-1:0])) || (ev_status[t] && ce_ok) ||
+          ev_drop[t];
       // A link reset ends every outstanding read with SLVERR. No completion
       // can follow it, so the tag retires once its read is released.
       ev_link[t] = link_reset && (state_reg[t] != ST_FREE) && !ev_alloc[t];
@@ -460,6 +478,14 @@ module spk_dma_tags #(
         if (ev_fail[t] || ev_link[t]) begin
           failed_reg[t] <= 1'b1;
         end
+      end
+
+      if (rst || ev_alloc[t] || link_reset) begin
+        status_wait_reg[t] <= 1'b0;
+      end else if (ev_status_wait[t]) begin
+        status_wait_reg[t] <= 1'b1;
+      end else if (ev_status[t]) begin
+        status_wait_reg[t] <= 1'b0;
       end
 
       if (rst) begin

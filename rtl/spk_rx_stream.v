@@ -147,7 +147,14 @@ module spk_rx_stream #(
     output wire              cv_ok,
     output wire              cv_fail,
     output wire [      15:0] cv_pseq,
-    output wire              cv_relaxed
+    output wire              cv_relaxed,
+
+    // error status of stream completions
+    output wire                ce_valid,
+    output wire [   TAG_W-1:0] ce_tag,
+    output wire [  FUNC_W-1:0] ce_func,
+    output wire [STREAM_W-1:0] ce_stream,
+    output wire                ce_ok
 );
 
   // Link reset discards every TLP in flight and restarts the credit count,
@@ -383,6 +390,11 @@ module spk_rx_stream #(
       .cv2_ok            (vd_cv2_ok),
       .cv2_pseq          (vd_cv2_pseq),
       .cv2_relaxed       (vd_cv2_relaxed),
+      .ce_valid          (ce_valid),
+      .ce_tag            (ce_tag),
+      .ce_func           (ce_func),
+      .ce_stream         (ce_stream),
+      .ce_ok             (ce_ok),
       .vd_cr_ph          (vd_cr_ph),
       .vd_cr_pd          (vd_cr_pd),
       .vd_cr_nph         (vd_cr_nph),

@@ -67,6 +67,11 @@ module spk_rx_stream_out #(
     output wire             cv2_ok,
     output wire [     15:0] cv2_pseq,
     output wire             cv2_relaxed,
+    output wire                ce_valid,
+    output wire [   TAG_W-1:0] ce_tag,
+    output wire [  FUNC_W-1:0] ce_func,
+    output wire [STREAM_W-1:0] ce_stream,
+    output wire                ce_ok,
 
     // credits and requests retired at the verdict
     output wire [       1:0] vd_cr_ph,
@@ -530,6 +535,11 @@ module spk_rx_stream_out #(
       .cv2_ok          (cv2_ok),
       .cv2_pseq        (cv2_pseq),
       .cv2_relaxed     (cv2_relaxed),
+      .ce_valid        (ce_valid),
+      .ce_tag          (ce_tag),
+      .ce_func         (ce_func),
+      .ce_stream       (ce_stream),
+      .ce_ok           (ce_ok),
       .vd_cr_ph        (vd_cr_ph),
       .vd_cr_pd        (vd_cr_pd),
       .vd_cr_nph       (vd_cr_nph),

@@ -51,6 +51,11 @@ module spk_rx_stream_verdict #(
     output wire             cv2_ok,
     output wire [     15:0] cv2_pseq,
     output wire             cv2_relaxed,
+    output wire                ce_valid,
+    output wire [   TAG_W-1:0] ce_tag,
+    output wire [  FUNC_W-1:0] ce_func,
+    output wire [STREAM_W-1:0] ce_stream,
+    output wire                ce_ok,
 
     // credits and requests retired at the verdict
     output wire [       1:0] vd_cr_ph,
@@ -351,6 +356,38 @@ module spk_rx_stream_verdict #(
         log_crs ? `SPK_EVT_UNX_CPL : log_ur ? `SPK_EVT_RX_UR : `SPK_EVT_RX_CA;
     log_hdr_reg <= log_order(hq_head[127:0]);
   end
+
+  // Error status of a stream completion
+  // The tag table ends a stream read on its error status only here, once the
+  // tag has verified, because a TLP that fails its tag may carry any header.
+  // Every such completion gets a verdict, so that the table can let the tag
+  // retire.
+  reg ce_valid_reg;
+  reg [TAG_W-1:0] ce_tag_reg;
+  reg [FUNC_W-1:0] ce_func_reg;
+  reg [STREAM_W-1:0] ce_stream_reg;
+  reg ce_ok_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ce_valid_reg <= 1'b0;
+    end else begin
+      ce_valid_reg <= vd_go && v_rec[R_PFX] && h_cpl && (h_status != `SPK_CPL_SC);
+    end
+  end
+
+  always @(posedge clk) begin
+    ce_tag_reg    <= v_rec[R_TAG+:TAG_W];
+    ce_func_reg   <= v_rec[R_FUNC+:FUNC_W];
+    ce_stream_reg <= v_stream;
+    ce_ok_reg     <= verified;
+  end
+
+  assign ce_valid = ce_valid_reg;
+  assign ce_tag = ce_tag_reg;
+  assign ce_func = ce_func_reg;
+  assign ce_stream = ce_stream_reg;
+  assign ce_ok = ce_ok_reg;
 
   assign hq_pop = vd_go;
   assign vd_log_valid = log_valid_reg;

@@ -271,6 +271,11 @@ module spk_top #(
   wire                                  cv_fail;
   wire [                          15:0] cv_pseq;
   wire                                  cv_relaxed;
+  wire                                  ce_valid;
+  wire [                     TAG_W-1:0] ce_tag;
+  wire [                    FUNC_W-1:0] ce_func;
+  wire [                  STREAM_W-1:0] ce_stream;
+  wire                                  ce_ok;
   wire                                  mq_p_ready;
   wire                                  mq_p_data_ready;
   wire                                  mq_np_ready;
@@ -873,7 +878,12 @@ module spk_top #(
       .cv_ok                 (cv_ok),
       .cv_fail               (cv_fail),
       .cv_pseq               (cv_pseq),
-      .cv_relaxed            (cv_relaxed)
+      .cv_relaxed            (cv_relaxed),
+      .ce_valid              (ce_valid),
+      .ce_tag                (ce_tag),
+      .ce_func               (ce_func),
+      .ce_stream             (ce_stream),
+      .ce_ok                 (ce_ok)
   );
 
   // --------------------------------------------------------------------------
@@ -1086,6 +1096,11 @@ module spk_top #(
       .cv_fail             (cv_fail),
       .cv_pseq             (cv_pseq),
       .cv_relaxed          (cv_relaxed),
+      .ce_valid            (ce_valid),
+      .ce_tag              (ce_tag),
+      .ce_func             (ce_func),
+      .ce_stream           (ce_stream),
+      .ce_ok               (ce_ok),
       .mmio_p_done_seq     (mmio_p_done_seq),
       .dma_evt_valid       (dma_evt_valid),
       .dma_evt_func        (dma_evt_func),

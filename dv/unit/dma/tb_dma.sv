@@ -125,6 +125,11 @@ module tb_dma;
   wire cl_valid_in = cl_valid && !link_reset;
   wire cb_wr_valid_in = cb_wr_valid && !link_reset;
   wire cv_valid_in = cv_valid && !link_reset;
+  logic ce_valid;
+  logic [TAG_W-1:0] ce_tag;
+  logic [FUNC_W-1:0] ce_func;
+  logic [STREAM_W-1:0] ce_stream;
+  wire ce_valid_in = ce_valid && !link_reset;
 
   spk_dma #(
       .DATA_W     (DATA_W),
@@ -231,6 +236,11 @@ module tb_dma;
       .cv_pseq             (cv_pseq),
       .cv_relaxed          (cv_relaxed),
       .mmio_p_done_seq     (done_seq),
+      .ce_valid            (ce_valid_in),
+      .ce_tag              (ce_tag),
+      .ce_func             (ce_func),
+      .ce_stream           (ce_stream),
+      .ce_ok               (1'b1),
       .dma_evt_valid       (dma_evt_valid),
       .dma_evt_func        (dma_evt_func),
       .dma_evt_code        (dma_evt_code),
@@ -249,6 +259,43 @@ module tb_dma;
   string case_name = "reset";
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // --------------------------------------------------------------------------
+  // Error status verdicts
+  // --------------------------------------------------------------------------
+  // The receive stream engine gives each stream completion with an error
+  // status its verdict some cycles after the lookup, in lookup order. Here
+  // every tag verifies.
+  typedef struct {
+    int tag;
+    int func;
+    int stream;
+    int due;
+  } status_t;
+  status_t status_q[$];
+
+  always @(posedge clk) begin
+    ce_valid <= 1'b0;
+    if (rst || link_reset) begin
+      status_q.delete();
+    end else begin
+      if (cl_valid_in && cl_stream_valid && cl_status != `SPK_CPL_SC) begin
+        status_t e;
+        e.tag = int'(cl_tag);
+        e.func = int'(cl_func);
+        e.stream = int'(cl_stream);
+        e.due = cycle + $urandom_range(4, 24);
+        status_q.push_back(e);
+      end
+      if (status_q.size() > 0 && cycle >= status_q[0].due) begin
+        automatic status_t e = status_q.pop_front();
+        ce_valid  <= 1'b1;
+        ce_tag    <= e.tag[TAG_W-1:0];
+        ce_func   <= e.func[FUNC_W-1:0];
+        ce_stream <= e.stream[STREAM_W-1:0];
+      end
+    end
+  end
 
   // completion timeouts logged per function
   int timeout_evts[int];
