@@ -242,12 +242,6 @@ Failing tests:
 - test-top-perf-posted: `s_rx` shows 85.49% idle beats with 256-byte
   posted writes, against 5%, as the missed target below explains. `m_tx`
   shows 0.00%.
-- test-top-cpl-status-edge and test-top-cpl-status-edge-small: a CRS
-  completion on the read's stream whose tag fails ends the read before its
-  tag verdict. The host's next completion for that read is then logged as an
-  unexpected completion and holds the first error pointer and header log,
-  where the specification acts on the status only after the tag verifies and
-  logs the stream failure alone.
 
 Missed targets:
 
@@ -317,6 +311,11 @@ Weaknesses found by tests, probes or reading the design:
 - Only the DMA unit test sends a read whose completions differ in Relaxed
   Ordering, because the model's host gives every completion of a read the
   same bit.
+- A stream completion with an error status ends its read at its verdict,
+  with one mark per tag holding the tag until then. When the first of two
+  such completions of one read verifies with the discard bit set, the second
+  fails the read without ending it, and the tag waits for the completion
+  timeout (section 12.4). No test sends that case.
 - The count of completions awaiting their verdicts is sized from the receive
   path's stages (section 12.4) and checked by an assertion in simulation,
   not by a proof. The GCM latency it is derived from is a constant of the DMA
@@ -331,7 +330,7 @@ Weaknesses found by tests, probes or reading the design:
   byte reaching AXI are bounded (depths 18 and 12).
 - A failing run writes no coverage file, so its coverage is not counted.
 - `spk_top.v` is long because it is wiring, and so is most of
-  `spk_rx_stream.v` (607 lines). `spk_gcm.v` holds 604 lines. Moving more
+  `spk_rx_stream.v` (619 lines). `spk_gcm.v` holds 604 lines. Moving more
   out of either would move names that the bound checkers read.
 - Extra seeds of the top-level random tests ran once outside continuous
   integration, 80 runs in all: seeds 5001 to 5020 of top-random,
