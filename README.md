@@ -187,7 +187,7 @@ memory.
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
 its RTL. spk_key_store is laid out whole at the large build's sizes. spk_gcm
-is laid out whole at the small build's size (two lanes, 523,816 cells after
+is laid out whole at the small build's size (two lanes, 523,301 cells after
 synthesis), once for each direction, because the receive GCM hashes its
 input two cycles early. Its AES rounds and multiplier parts are kept as
 modules through synthesis and layout, so the equivalence checker proves each
@@ -202,29 +202,37 @@ arrival at the registers, with separate minimum and maximum delays on every
 port. The RAM wrappers map an array of 4,096 bits or more to a macro, so
 the small key store's 46 arrays of 128 by 32 bits are 138 RAM macros. The
 small top was not laid out (its last run was stopped in global placement),
-so `make pnr` fails. The GCM layouts below ran on RTL before the reset of the
-GCM aligner's byte masks, the split of spk_gcm and the lower GHASH backlog
-limit of the small build, and no layout was rerun in this release.
+so `make pnr` fails. Both GCM layouts were run again on this release's RTL,
+with the reset of the GCM aligner's byte masks, the split of spk_gcm and the
+lower GHASH backlog limit of the small build, by `make pnr-gcm` and
+`make pnr-gcm_rx`. Their layouts took 1,751 s (transmit) and 1,515 s
+(receive) at two threads on the shared machine, and their equivalence steps
+208 s and 166 s, most of it beside the layout. The key store layouts were
+not run again, because the key store's RTL has not changed since they were
+measured. The RAM wrappers have since also mapped arrays of exactly 4,096
+bits to macros, which the small key store's layout already had and which
+leaves the large key store's arrays of 16,384 bits as they were.
 
 | Layout | Cells (repair buffers) | Macros | Area (µm², utilisation) | Routed, DRC | WC setup / hold (ps) | BC setup / hold (ps) | Equivalence | Measured by |
 |---|---|---|---|---|---|---|---|---|
 | spk_key_store, large build | 128,909 (65,341) | 92 | 46,279 (34.6%) | yes, 0 | +34.3 / +54.7 | +505.0 / +4.8 | equal | `make pnr-key_store` |
-| spk_gcm, small build, transmit | 677,746 (137,970) | 46 | 81,074 (55.5%) | yes, 0 | +191.6 / +23.7 | +616.2 / +17.0 | equal, unit by unit | `make pnr-gcm` |
-| spk_gcm, small build, receive | 687,165 (147,015) | 46 | 81,426 (55.7%) | yes, 0 | +164.7 / +21.0 | +610.4 / +9.4 | equal, unit by unit | `make pnr-gcm_rx` |
+| spk_gcm, small build, transmit | 675,485 (140,653) | 46 | 80,462 (55.2%) | yes, 0 | +182.5 / +31.2 | +601.7 / +9.4 | equal, unit by unit | `make pnr-gcm` |
+| spk_gcm, small build, receive | 688,336 (150,402) | 46 | 81,774 (56.0%) | yes, 0 | +174.3 / +26.1 | +590.3 / +11.3 | equal, unit by unit | `make pnr-gcm_rx` |
 | spk_key_store, small build | 96,607 (36,238) | 138 | 20,039 in an 80,556 core (24.9%) | yes, 0 | +241.8 / +18.0 | +669.3 / +7.6 | equal | `make pnr-key_store_small` |
 | spk_top, small build | not laid out, stopped in global placement (228,868 cells, 77 RAM macros and the 3 blocks after synthesis) | | | | | | RTL to synthesized netlist equal | `make pnr-top_small` |
 
 The gate-level checks run the synthesized netlist of the small top in the
 event simulator. Both ran on this release's RTL. Their netlists were made
-by the synthesis steps of `make pnr` alone (`build/pnr/top_small/synth/status`
+by the synthesis steps of `make pnr` (`build/pnr/top_small/synth/status`
 and `build/pnr/<layout>/synth/named.v` of gcm, gcm_rx and key_store_small),
-without layout or equivalence. The small top has 229,560 cells and 77 RAM
-macros, the small GCMs 523,301 (transmit) and 524,172 cells (receive) with 46
-register file macros each, and the small key store 56,880 cells and 138 RAM
-macros. The same stream sequence on the RTL in the event simulator, run once
-by hand with the testbench's file list and seed 14, gave the same 5,864
-checks, cycle count and latencies as the netlist. Verilator draws other
-traffic from that seed (6,137 checks in `make test-top-stream-small`).
+and both GCM layouts start from these netlists. The small top has 229,560
+cells and 77 RAM macros, the small GCMs 523,301 (transmit) and 524,172 cells
+(receive) with 46 register file macros each, and the small key store 56,880
+cells and 138 RAM macros. The same stream sequence on the RTL in the event
+simulator, run once by hand with the testbench's file list and seed 14, gave
+the same 5,864 checks, cycle count and latencies as the netlist. Verilator
+draws other traffic from that seed (6,137 checks in
+`make test-top-stream-small`).
 
 | Check | Netlist | Result | Measured by |
 |---|---|---|---|
@@ -289,7 +297,7 @@ Missed targets:
   global placement. Its die is 1,087,419 µm² with standard cells at 5.6% of
   it, because the 40% utilisation counts the block abstracts. The small key
   store (now 138 RAM macros), both small GCMs and the large key store route
-  with no violation, on earlier RTL. Both gate-level checks pass on
+  with no violation on this release's RTL. Both gate-level checks pass on
   netlists synthesized from this release's RTL.
 
 Not yet built:
