@@ -346,6 +346,13 @@ module spk_tdi #(
         failed_reg[sid_reg]          <= 1'b0;
         scause_reg[sid_reg*SFW+:SFW] <= `SPK_SFAIL_NONE;
       end
+
+      // Teardown by link_reset clears the failure as STREAM_OFF does
+      if (link_reset) begin
+        failed_reg <= {STREAM_N{1'b0}};
+        scause_reg <= {STREAM_N * SFW{1'b0}};
+      end
+
       sfail_evt_reg <= |fail_now;
     end
   end

@@ -153,10 +153,11 @@ spk_gcm into submodules, the reset of the GCM aligner's byte masks, the
 GHASH backlog limit of LANES + 2 and the router's configuration request
 queue of four entries. Every unit and the top meet the target.
 spk_rx_router, spk_msix_err and spk_gcm gave figures that differ from their
-last runs, which were on older RTL. spk_tdi, spk_mmio and spk_rx_stream,
-which were only split into submodules since their last runs, gave the same
-figures as before. spk_tx_stream and spk_top were synthesized again after
-the transmit fence decision moved onto registers.
+last runs, which were on older RTL. spk_mmio and spk_rx_stream, which were
+only split into submodules since their last runs, gave the same figures as
+before. spk_tx_stream and spk_top were synthesized again after the transmit
+fence decision moved onto registers, and spk_tdi after `link_reset` was made
+to clear the stream failures.
 
 spk_top meets the target at +155 ps. Its worst path had started at the
 bypass select of the transmit engine's output FIFO and run through the fence
@@ -177,7 +178,7 @@ the top is the transmit GCM's GHASH schedule line to the GHASH sum.
 | spk_dma | +108 | 90,295 | 16 | completion lookup tag input to the release R beat count | `make synth-spk_dma` |
 | spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory | `make synth-spk_mmio` |
 | spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port | `make synth-spk_cfg` |
-| spk_tdi | +336 | 10,660 | 0 | active flags to the fence register | `make synth-spk_tdi` |
+| spk_tdi | +378 | 10,612 | 0 | FLR reset ready input to the error event register | `make synth-spk_tdi` |
 | spk_apb | +804 | 2,321 | 0 | APB address to the key data register | `make synth-spk_apb` |
 | spk_msix_err | +110 | 94,182 | 12 | AER configuration access input to the AER log | `make synth-spk_msix_err` |
 | spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable | `make synth-spk_doe` |
