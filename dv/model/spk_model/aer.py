@@ -27,6 +27,7 @@ NFERE, FERE, URRE = 0x2, 0x4, 0x8
 COMMAND_SERR = 0x100
 
 MSG_NONFATAL, MSG_FATAL = 0x31, 0x33
+ANY_BIT = -1
 
 
 def header_log(header):
@@ -36,30 +37,92 @@ def header_log(header):
 
 
 class Aer:
-    """Sticky AER registers of one function, cleared only by rst."""
+    """Sticky AER registers of one function, cleared only by rst.
+
+    status, pointer and header follow the model's own order of logging. The
+    units of the design report on their own pipelines, which the model does
+    not time against each other, so firsts holds every first-error record
+    that the design may show: (held, pointer, header), with None where any
+    value is accepted. maybe holds status bits that an error of free outcome
+    may have set."""
+
+    FIRSTS_MAX = 16
 
     def __init__(self, pf):
         self.pf = pf
         self.status = 0
+        self.maybe = 0
         self.mask = 0
         self.sever = SEVER_RESET
         self.pointer = 0
         self.held = False
         self.header = [0] * 4
-        # A purge or a late completion may log errors that the model cannot time
-        self.unknown = False
-        self.header_unknown = False
+        self.firsts = {(False, 0, (0, 0, 0, 0))}
+        # PCI_STATUS and PCI_EXP_DEVSTA error bits are left unchecked once an
+        # error of free outcome has been seen, until rst
+        self.loose = False
+
+    # Older name of loose. Setting it stands for an error of any bit and header.
+    @property
+    def unknown(self):
+        return self.loose
+
+    @unknown.setter
+    def unknown(self, value):
+        if value:
+            self.may_log(ANY_BIT, None)
 
     def holds_first(self):
         return self.held
 
+    def _capture(self, bit, header):
+        """First-error records after an unmasked error, from every record."""
+        record = (True, bit, None if header is None else tuple(header_log(header)))
+        after = set()
+        for held, pointer, logged in self.firsts:
+            # A held record may still be replaced by an error that another unit
+            # reported earlier than the model saw it
+            after.add((held, pointer, logged) if held else record)
+            after.add(record)
+        if len(after) > self.FIRSTS_MAX:
+            after = {(True, None, None)}
+        return after
+
     def log(self, bit, header):
         self.status |= 1 << bit
-        if not self.mask >> bit & 1 and not self.holds_first():
+        self.maybe &= ~(1 << bit)
+        if self.mask >> bit & 1:
+            return
+        self.firsts = self._capture(bit, header)
+        if not self.holds_first():
             self.pointer = bit
             self.held = True
             self.header = header_log(header)
-            self.header_unknown = header is None
+
+    def may_log(self, bit, header):
+        """An error that the design may log or drop. A bit of None touches only
+        PCI_STATUS, and ANY_BIT stands for any error."""
+        self.loose = True
+        if bit is None:
+            return
+        if bit == ANY_BIT:
+            self.maybe |= UNC_MASK & ~self.status
+            self.firsts |= {(True, None, None)}
+        else:
+            self.maybe |= (1 << bit) & ~self.status
+            if not self.mask >> bit & 1:
+                self.firsts |= self._capture(bit, header)
+        if len(self.firsts) > self.FIRSTS_MAX:
+            self.firsts = {(True, None, None)}
+
+    def _agreed(self, index):
+        """Value of a first-error field that every record agrees on, or None."""
+        values = set()
+        for record in self.firsts:
+            value = record[1] if index < 0 else (None if record[2] is None
+                                                  else record[2][index])
+            values.add(value)
+        return values.pop() if len(values) == 1 else None
 
     def read(self, rel):
         """Value of the DW at rel from 0x100, and its checked mask."""
@@ -68,26 +131,112 @@ class Aer:
             0x04: self.status,
             0x08: self.mask,
             0x0C: self.sever,
-            0x18: self.pointer,
-            0x1C: self.header[0],
-            0x20: self.header[1],
-            0x24: self.header[2],
-            0x28: self.header[3],
         }
-        value = table.get(rel, 0)
-        mask = 0xFFFFFFFF
-        if self.unknown and rel in (0x04, 0x18, 0x1C, 0x20, 0x24, 0x28):
-            mask = 0
-        if self.header_unknown and rel in (0x1C, 0x20, 0x24, 0x28):
-            mask = 0
-        return value, mask
+        if rel in table:
+            mask = ~self.maybe & 0xFFFFFFFF if rel == 0x04 else 0xFFFFFFFF
+            return table[rel], mask
+        if rel == 0x18 or 0x1C <= rel <= 0x28:
+            value = self._agreed(-1 if rel == 0x18 else (rel - 0x1C) // 4)
+            return (0, 0) if value is None else (value, 0xFFFFFFFF)
+        return 0, 0xFFFFFFFF
+
+    def seen(self, status, pointer, header):
+        """Registers read back by the testbench. Checks the first-error record
+        against those the model accepts and follows what was read, so that a
+        free outcome is decided from here on. Returns an error text or ''."""
+        wrong = ""
+        known = ~self.maybe & UNC_MASK
+        if (status & known) != (self.status & known) or status & ~UNC_MASK:
+            wrong = "status %08x, expected %08x with %08x free" % (status, self.status,
+                                                                 self.maybe)
+        header = tuple(header)
+        if not any((p is None or p == pointer) and (h is None or h == header)
+                   for _, p, h in self.firsts):
+            wrong += "%sfirst error %d header %s, accepted %s" % (
+                "; " if wrong else "", pointer, " ".join("%08x" % h for h in header),
+                ", ".join("%s %s" % (p, "any" if h is None else
+                                     " ".join("%08x" % d for d in h))
+                          for _, p, h in sorted(self.firsts, key=str)))
+        self.status = status & UNC_MASK
+        self.maybe = 0
+        self.pointer = pointer
+        self.header = list(header)
+        self.held = bool(self.status >> pointer & 1)
+        self.firsts = {(self.held, pointer, header)}
+        return wrong
 
     def write(self, rel, bm, data):
         if rel == 0x04:
-            self.status &= ~(data & bm & UNC_MASK)
+            clear = data & bm & UNC_MASK
+            self.status &= ~clear
+            self.maybe &= ~clear
             if self.held and not self.status >> self.pointer & 1:
                 self.held = False
+            left = self.status | self.maybe
+            released = set()
+            for held, pointer, logged in self.firsts:
+                if held and (clear >> pointer & 1 if pointer is not None
+                             else not left):
+                    held = False
+                released.add((held, pointer, logged))
+            self.firsts = released
         elif rel == 0x08:
             self.mask = (self.mask & ~(bm & UNC_MASK)) | (data & bm & UNC_MASK)
         elif rel == 0x0C:
             self.sever = (self.sever & ~(bm & UNC_MASK)) | (data & bm & UNC_MASK)
+
+
+# ----------------------------------------------------------------------------
+# Readback by the random test
+# ----------------------------------------------------------------------------
+# DWs that the random test reads from each function, from 0x100
+READBACK = (0x04, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24, 0x28)
+
+
+def readback_read(env, send, args):
+    """Configuration read of one AER DW, kept so that aer_seen can follow it.
+    'none' for a function that does not exist now."""
+    f, rel = int(args[0], 0), int(args[1], 0)
+    if not env.ep.cfg.exists(f):
+        return "none"
+    answer = send(env.cfg_read(f, 0x100 + rel))
+    tag = (env.next_tag - 1) & 0xFF
+    reads = env.__dict__.setdefault("aer_reads", {})
+    reads[(f, rel)] = env.pending.get(tag)
+    return answer
+
+
+def readback_seen(env, send, args):
+    """The reads of a function have completed: check the first-error record
+    and follow it. Returns 'ok', 'none' or what is wrong."""
+    f = int(args[0], 0)
+    reads = env.__dict__.get("aer_reads", {})
+    values = {}
+    for rel in READBACK:
+        entry = reads.pop((f, rel), None)
+        done = None if entry is None else entry.get("done")
+        if done is None or not done.has_data():
+            return "none"
+        values[rel] = int.from_bytes(bytes(done.data)[:4], "little")
+    wrong = env.ep.cfg.aer[f].seen(values[0x04], values[0x18],
+                                   [values[rel] for rel in (0x1C, 0x20, 0x24, 0x28)])
+    return wrong or "ok"
+
+
+def scrub_events(env, send, args):
+    """IRQ_STATUS bit 5 as the model has it: a scrub follows every entry into
+    ERROR and every function-level reset since the last clear."""
+    events = env.ep.events
+    mark = env.__dict__.get("scrub_mark")
+    start = mark[1] if mark is not None and mark[0] is events else 0
+    value = int(any(event[0] in ("error", "flr") for event in events[start:]))
+    if args and args[0] == "clear":
+        env.scrub_mark = (events, len(events))
+    return "%d" % value
+
+
+COMMANDS = {
+    "aer_rd": readback_read,
+    "aer_seen": readback_seen,
+    "scrub_events": scrub_events,
+}

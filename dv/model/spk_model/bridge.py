@@ -456,6 +456,11 @@ COMMANDS = {
 }
 
 
+# AER readback and scrub events of the random test
+COMMANDS.update({name: (lambda handler: lambda a: handler(env, _send, a))(handler)
+                 for name, handler in aer.COMMANDS.items()})
+
+
 def call(line):
     """Entry point of the C bridge: 'cycle verb args...' returns a string."""
     words = line.split()

@@ -357,7 +357,7 @@ class Environment:
         if busy:
             # A purge CA or a late read's CA logs a completer abort at a time
             # the model does not know
-            self.ep.cfg.aer[f].unknown = True
+            self.ep.cfg.aer[f].may_log(aer.COMP_ABORT, None)
         for entry in self.ep.msix_out:
             if entry["func"] == f:
                 entry["optional"] = True
@@ -1231,7 +1231,9 @@ class Environment:
             if self.reset_settling(func) and (status != tlps.CPL_SC or tlp.ep
                                               or not self.fits(mrd, tlp)):
                 # the router may still take it as unfenced and log its error
-                self.ep.cfg.aer[func].unknown = True
+                self.ep.cfg.aer[func].may_log(
+                    aer.POISON if tlp.ep else aer.UNX_COMP if status == tlps.CPL_CRS
+                    or not self.fits(mrd, tlp) else None, header)
             self.count_bytes(mrd, tlp)
             self.retire(tlp.tag)
             return "fenced"
@@ -1348,7 +1350,7 @@ class Environment:
         if func < self.p.func_n and (self.ep.fence[func] or self.ep.state[func] == 3
                                      or func in self.fenced_ever):
             # fenced, or a tag the fence orphaned: dropped silently
-            self.ep.cfg.aer[func].unknown = True
+            self.ep.cfg.aer[func].may_log(aer.UNX_COMP, header)
         else:
             self.ep.log_error(func, aer.UNX_COMP, header)
 
