@@ -199,8 +199,16 @@ The random tests are shaped by the rules below.
 - A run is a sequence of epochs of 160 operations. At most one event is
   drawn in an epoch, and key loads and the repair of what the event broke
   happen between epochs, with the link idle. Every epoch ends with IF_STATUS
-  of every function, STREAM_STATUS of every stream and IRQ_STATUS bits 3, 4
-  and 7 compared with the model.
+  of every function, STREAM_STATUS of every stream, IRQ_STATUS bits 3, 4, 5
+  and 7 and DISCARD_COUNT compared with the model.
+- At the end of every epoch the AER status, correctable status and header
+  log of every function are read, once its scrub handshakes have ended, and
+  the status is then cleared by writing ones, as is IRQ_STATUS bit 5. A VF
+  that does not exist, and a function bound to a failed stream, is read at
+  a later epoch. Where the specification lets an error be logged or dropped,
+  for the order of errors from different units and for the TLPs that
+  ``link_reset`` cuts off, the model accepts every outcome and then takes
+  what was read.
 - A failed stream drops the later completions of its reads, whose tags then
   retire only after the completion timeout and the orphan hold. UNLOCK of a
   function of the stream may therefore wait up to 2 x 1.25 x 2^16 cycles

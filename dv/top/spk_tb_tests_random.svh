@@ -363,6 +363,7 @@ task automatic random_check_all();
   check((irq_status & RANDOM_IRQ_MASK) == py("irq_events").atoi(),
         $sformatf("IRQ_STATUS is %08x, expected %s in bits 3, 4 and 7", irq_status,
                   py("irq_events")));
+  random_check_logs();
 endtask
 
 // The run ends once both links together have carried the TLP floor

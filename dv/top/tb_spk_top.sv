@@ -695,6 +695,7 @@ module tb;
   `include "spk_tb_tests_fence.svh"
   `include "spk_tb_tests_rx.svh"
   `include "spk_tb_tests_keys.svh"
+  `include "spk_tb_tests_random_logs.svh"
   `include "spk_tb_tests_random.svh"
   `include "spk_tb_tests_cover.svh"
 

@@ -19,7 +19,7 @@ TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_pe
                 $(TOP_DIR)/spk_tb_bridge.c $(TOP_DIR)/spk_tb_opt.mk
 TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh \
                 $(TOP_DIR)/spk_tb_tests_keys.svh $(TOP_DIR)/spk_tb_tests_random.svh \
-                $(TOP_DIR)/spk_tb_tests_cover.svh
+                $(TOP_DIR)/spk_tb_tests_random_logs.svh $(TOP_DIR)/spk_tb_tests_cover.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -97,8 +97,8 @@ TOP_CASES := \
     top-special:large:10:15000 \
     top-counter-max:large:11:10000 \
     top-review:large:12:24000 \
-    top-random:large:13:400000 \
-    top-random-2:large:21:400000 \
+    top-random:large:13:750000 \
+    top-random-2:large:21:750000 \
     top-stream-small:small:14:15000 \
     top-mmio-small:small:15:30000 \
     top-perf-posted:large:41:1000000 \
@@ -175,7 +175,7 @@ TOP_CASES += \
     top-keyset-hold:large:73:20000 \
     top-rx-key-race:large:74:120000 \
     top-rx-key-race-small:small:75:120000 \
-    top-random-small:small:22:240000
+    top-random-small:small:22:380000
 
 # First access after each reset, credits at their limits, MMIO read errors,
 # firmware cases, the longest DMA bursts, the MSI-X pick and two transmit

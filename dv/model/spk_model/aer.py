@@ -115,6 +115,14 @@ class Aer:
         if len(self.firsts) > self.FIRSTS_MAX:
             self.firsts = {(True, None, None)}
 
+    def unlog(self, bit):
+        """An error already logged that the design may not have reported."""
+        self.loose = True
+        if self.status >> bit & 1:
+            self.status &= ~(1 << bit)
+            self.maybe |= 1 << bit
+        self.firsts.add((False, None, None))
+
     def _agreed(self, index):
         """Value of a first-error field that every record agrees on, or None."""
         values = set()
@@ -189,6 +197,10 @@ class Aer:
 # ----------------------------------------------------------------------------
 # Readback by the random test
 # ----------------------------------------------------------------------------
+# Cycles from the last beat of a TLP at s_rx within which its errors are
+# taken as still unreported by the receive path
+LINK_RESET_REACH = 256
+
 # DWs that the random test reads from each function, from 0x100
 READBACK = (0x04, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24, 0x28)
 
@@ -198,6 +210,11 @@ def readback_read(env, send, args):
     'none' for a function that does not exist now."""
     f, rel = int(args[0], 0), int(args[1], 0)
     if not env.ep.cfg.exists(f):
+        return "none"
+    # A completion of a function bound to a failed stream is dropped at the
+    # transmitter, so its log is read once the stream is up again
+    ep = env.ep
+    if ep.bound[f] and ep.failed[ep.stream_of[f]]:
         return "none"
     answer = send(env.cfg_read(f, 0x100 + rel))
     tag = (env.next_tag - 1) & 0xFF
@@ -221,6 +238,28 @@ def readback_seen(env, send, args):
     wrong = env.ep.cfg.aer[f].seen(values[0x04], values[0x18],
                                    [values[rel] for rel in (0x1C, 0x20, 0x24, 0x28)])
     return wrong or "ok"
+
+
+def link_reset_settle(env):
+    """link_reset discards the TLPs still in the link and in the receive path,
+    and ends every outstanding read. An error that the model logged for a TLP
+    that had not left the receive path may therefore be lost, and a
+    completion the host sends for a read taken just before may be unexpected."""
+    events = env.ep.events
+    since = env.now - LINK_RESET_REACH
+    for record in env.sent.values():
+        logged = record.get("events")
+        if logged is None or logged[0] is not events:
+            continue
+        if record["last"] is not None and record["last"] < since:
+            continue
+        for event in events[logged[1]:logged[2]]:
+            if event[0] == "aer":
+                env.ep.cfg.aer[event[1]].unlog(event[2])
+    for queue in env.dma_reads.values():
+        for read in queue:
+            if read["func"] < env.p.func_n:
+                env.ep.cfg.aer[read["func"]].may_log(UNX_COMP, None)
 
 
 def scrub_events(env, send, args):

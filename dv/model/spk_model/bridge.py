@@ -15,7 +15,10 @@ def _int(text):
 
 
 def _send(data, waiting=()):
+    events = env.ep.events
+    mark = len(events)
     ident, credits = env.submit(data, waiting)
+    env.sent[ident]["events"] = (events, mark, len(events))
     return "%d %d %d %d %d %s" % (ident, credits["ph"], credits["pd"], credits["nph"],
                                   credits["npd"], bytes(data).hex())
 
@@ -255,6 +258,7 @@ def _cpl_cuts(args):
 
 def _link_reset(args):
     env.link_reset_at = env.now
+    aer.link_reset_settle(env)
     env.ep.link_reset()
     for s in range(env.p.stream_n):
         env.stream_cleared(s)

@@ -303,11 +303,26 @@ Weaknesses found by tests, probes or reading the design:
   MSI-X parts of quiescence (section 6.2).
 - A completion with an error status or poison in the first 4 cycles of the
   fence of an Initiate FLR write may be logged or dropped, because the router
-  holds only a completion behind a write that causes ERROR (section 8.2), so
-  the model leaves that function's AER registers unchecked after one.
+  holds only a completion behind a write that causes ERROR (section 8.2). The
+  model accepts both for that function's AER status and header log, and then
+  follows what the random test reads back. It leaves the function's
+  PCI_STATUS and PCI_EXP_DEVSTA error bits unchecked until `rst`.
 - The reference model lets a TLP taken at `m_tx` in the cycle that
-  `link_reset` rises keep its old key set. The random test checks neither
-  IRQ_STATUS bit 5, the AER registers nor DISCARD_COUNT.
+  `link_reset` rises keep its old key set.
+- The random test checks IRQ_STATUS bit 5, DISCARD_COUNT and the AER status
+  and header log of every function at the end of each epoch. It accepts as
+  the first error any unmasked error that the function logged since its log
+  was last free, because the model does not time the reporting units against
+  each other, and it accepts any header for an MMIO write with an error
+  response and for a purge's CA. Around `link_reset` it accepts either
+  outcome for the errors of TLPs whose last beat reached `s_rx` less than
+  256 cycles before it, and an unexpected completion in a function with a
+  DMA read open, because the model does not time the discard. A function
+  bound to a failed stream is read only after its stream is up again,
+  because its completions are dropped.
+  No random event sends a discard TLP, so DISCARD_COUNT stays zero, and
+  IRQ_STATUS bits 0 to 2, 6, 8 and 9, PCI_STATUS and PCI_EXP_DEVSTA are not
+  checked by the random test.
 - Only the DMA unit test sends a read whose completions differ in Relaxed
   Ordering, because the model's host gives every completion of a read the
   same bit.
