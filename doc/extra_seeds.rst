@@ -100,3 +100,64 @@ matches an MWr to the write whose next TLP has its address and data, and an
 MRd to the read with its address and length, a required request ahead of an
 optional one. All three seeds pass with these changes, and no run showed a
 fault of the design.
+
+5 Error-log checks with every event kind
+=======================================
+
+Once the random test checked IRQ_STATUS bit 5, DISCARD_COUNT and the AER
+registers of every function, the five random targets ran on 20 extra seeds
+each with ``+random_kinds=`` naming all ten event kinds
+(tag_failure, counter_mismatch, locked_write, flr_locked, flr_unlocked,
+link_reset, mmio_slverr, ur_completion, ca_completion and rst). The limits
+were 750,000 cycles for the large build, 240,000 for top-random-small and
+1,950,000 for the two event targets, which differ only in their seed ranges.
+Row n holds seed 7500 + n of top-random, 7600 + n of top-random-2, 7200 + n
+of top-random-small, 7300 + n of top-random-events and 7400 + n of
+top-random-events-4004, with the cycle count printed at the end of each run
+in the table below.
+
+====  ==============  ==============  ==============  ==============  ==============
+n     top-random      top-random-2    small           events          events-4004
+====  ==============  ==============  ==============  ==============  ==============
+01    195,742 pass    196,620 pass    100,834 pass    100,622 pass    109,439 pass
+02    195,750 pass    195,450 pass    112,267 pass    104,471 pass    105,894 pass
+03    196,382 pass    195,559 pass    100,806 pass    104,239 pass    109,333 pass
+04    197,215 pass    196,219 pass    109,838 pass    95,527 pass     105,661 pass
+05    196,801 pass    194,994 fail    108,546 pass    103,227 pass    107,607 pass
+06    195,644 pass    188,750 pass    109,877 pass    103,550 pass    105,906 pass
+07    194,809 pass    187,517 pass    103,125 pass    106,908 pass    98,744 pass
+08    197,380 pass    198,541 pass    101,885 pass    107,410 pass    106,299 pass
+09    197,512 fail    193,207 pass    105,063 pass    104,061 fail    107,341 pass
+10    197,311 pass    194,826 pass    103,367 pass    108,330 pass    99,555 pass
+11    197,077 pass    195,942 pass    106,391 pass    105,097 pass    106,149 pass
+12    196,404 pass    198,233 pass    109,928 pass    102,035 pass    109,426 pass
+13    195,467 pass    195,964 pass    105,335 pass    105,689 pass    104,880 pass
+14    198,224 pass    194,158 pass    108,723 pass    105,503 pass    103,901 pass
+15    206,133 pass    195,769 pass    102,397 fail    105,851 fail    102,537 pass
+16    195,970 pass    195,917 pass    104,028 pass    106,841 pass    109,634 pass
+17    197,898 pass    194,486 pass    103,863 pass    103,504 pass    109,604 pass
+18    198,649 pass    196,044 pass    109,416 pass    103,665 pass    104,707 pass
+19    196,441 pass    194,119 pass    106,254 pass    105,873 pass    100,234 pass
+20    195,145 pass    202,597 pass    107,317 pass    104,494 pass    103,096 pass
+====  ==============  ==============  ==============  ==============  ==============
+
+Of the 100 runs, 95 pass. The five that fail (seeds 7509, 7605, 7215, 7309
+and 7315) fail on one case, given in section 6. The five targets themselves
+pass on their own seeds.
+
+6 IDE_CHECK of a VF that no longer exists
+=========================================
+
+In seed 7215 of top-random-small, ``link_reset`` rose at cycle 34,949, one
+cycle after an MRd of VF 14 (tag 0x0F, stream 2) left at ``m_tx``. The host
+then sent the read's two CplDs on stream 2, which ``link_reset`` had made
+inactive. VF Enable is clear after ``link_reset``, so VF 14 did not exist
+when they arrived. The model logged PCI_ERR_UNC_IDE_CHECK for both in the
+PF, with header 4A000020 000000E0 000E0F00, by section 8.5, which logs an
+error in the PF when no function is known, and as its own test of a CplLk
+that names a VF above NumVFs reads it. The design left the PF clear and
+logged the error in VF 14, where it showed once the host had enabled the
+VFs again. The other four seeds show the same case for VFs 1, 3, 59 and 62.
+Section 8.5 does not name a VF that does not exist, so the specification
+should state which log takes such an error. The check is kept as the model
+has it.

@@ -352,6 +352,13 @@ Weaknesses found by tests, probes or reading the design:
   MWr to an earlier write of the same address that a fence had dropped, and
   seed 5015 matched an MRd to an earlier read of the same address that was
   taken while a fence was settling and never left.
+- With the error-log checks, 100 more runs of the five random targets with
+  all ten event kinds ran once outside continuous integration, and 95 pass.
+  The five that fail show one case: a stream completion that arrives after
+  `link_reset` for a read of a VF, which no longer exists, is logged as
+  PCI_ERR_UNC_IDE_CHECK in that VF instead of in the PF (section 8.5). The
+  specification does not name a VF that does not exist there, so it should
+  be settled there (section 6 of the extra seeds file).
 - The reference model accepts a DMA request of a function either taken or
   refused while a fence that a received TLP raises is still on its way, and
   for a fence from a stream failure that window is not bounded by the
