@@ -356,9 +356,10 @@ Weaknesses found by tests, probes or reading the design:
   all ten event kinds ran once outside continuous integration, and 95 pass.
   The five that fail show one case: a stream completion that arrives after
   `link_reset` for a read of a VF, which no longer exists, is logged as
-  PCI_ERR_UNC_IDE_CHECK in that VF instead of in the PF (section 8.5). The
-  specification does not name a VF that does not exist there, so it should
-  be settled there (section 6 of the extra seeds file).
+  PCI_ERR_UNC_IDE_CHECK in that VF instead of in the PF (section 8.5).
+  Section 8.5 does not name a VF that does not exist, so the specification
+  should settle which log takes it (section 6 of
+  [doc/extra_seeds.rst](doc/extra_seeds.rst)).
 - The reference model accepts a DMA request of a function either taken or
   refused while a fence that a received TLP raises is still on its way, and
   for a fence from a stream failure that window is not bounded by the
