@@ -16,7 +16,10 @@ def _int(text):
 
 def _send(data, waiting=()):
     env.msix_stamp(("model",))
+    events = env.ep.events
+    mark = len(events)
     ident, credits = env.submit(data, waiting)
+    env.sent[ident]["events"] = (events, mark, len(events))
     env.msix_stamp(("link", ident))
     return "%d %d %d %d %d %s" % (ident, credits["ph"], credits["pd"], credits["nph"],
                                   credits["npd"], bytes(data).hex())
@@ -261,6 +264,7 @@ def _link_reset(args):
     env.link_reset_at = env.now
     env.tx_keys_reset()
     env.link_reset_cut()
+    aer.link_reset_settle(env)
     env.ep.link_reset()
     for s in range(env.p.stream_n):
         env.stream_cleared(s)
@@ -464,6 +468,11 @@ COMMANDS = {
     "build_word": lambda a: "%08x" % env.p.build_word,
     "bar": lambda a: "%x" % env.ep.cfg.func_bar(_int(a[0])),
 }
+
+
+# AER readback and scrub events of the random test
+COMMANDS.update({name: (lambda handler: lambda a: handler(env, _send, a))(handler)
+                 for name, handler in aer.COMMANDS.items()})
 
 
 def call(line):

@@ -319,10 +319,10 @@ Weaknesses found by tests, probes or reading the design:
   not yet applied) is not checked.
 - A completion with an error status or poison in the first 4 cycles of the
   fence of an Initiate FLR write may be logged or dropped, because the router
-  holds only a completion behind a write that causes ERROR (section 8.2), so
-  the model leaves that function's AER registers unchecked after one.
-- The random test checks neither IRQ_STATUS bit 5, the AER registers nor
-  DISCARD_COUNT.
+  holds only a completion behind a write that causes ERROR (section 8.2). The
+  model accepts both for that function's AER status and header log, and then
+  follows what the random test reads back. It leaves the function's
+  PCI_STATUS and PCI_EXP_DEVSTA error bits unchecked until `rst`.
 - The controller model ignores an `m_tx` beat taken at the first edge at
   which `link_reset` is high, because the reset checker allows `m_tx_valid`
   one cycle into a reset, so the TLP that such a beat ends is not checked.
@@ -330,6 +330,20 @@ Weaknesses found by tests, probes or reading the design:
   clear MWr, MRd or completion pass. A stream TLP under a key loaded before
   `link_reset` is an error from the edge after the one at which the
   testbench raised it.
+- The random test checks IRQ_STATUS bit 5, DISCARD_COUNT and the AER status
+  and header log of every function at the end of each epoch. It accepts as
+  the first error any unmasked error that the function logged since its log
+  was last free, because the model does not time the reporting units against
+  each other, and it accepts any header for an MMIO write with an error
+  response and for a purge's CA. Around `link_reset` it accepts either
+  outcome for the errors of TLPs whose last beat reached `s_rx` less than
+  256 cycles before it, and an unexpected completion in a function with a
+  DMA read open, because the model does not time the discard. A function
+  bound to a failed stream is read only after its stream is up again,
+  because its completions are dropped.
+  No random event sends a discard TLP, so DISCARD_COUNT stays zero, and
+  IRQ_STATUS bits 0 to 2, 6, 8 and 9, PCI_STATUS and PCI_EXP_DEVSTA are not
+  checked by the random test.
 - A stream completion with an error status ends its read at its verdict,
   with one mark per tag holding the tag until then. When the first of two
   such completions of one read verifies with the discard bit set, the second
@@ -379,6 +393,14 @@ Weaknesses found by tests, probes or reading the design:
   Seeds 7001 to 7010 of top-random and top-random-small, 20 runs, also
   pass with the model's per-completion ordering, quiescence and
   `link_reset` key checks.
+- With the error-log checks, 100 more runs of the five random targets with
+  all ten event kinds ran once outside continuous integration, and 95 pass.
+  The five that fail show one case: a stream completion that arrives after
+  `link_reset` for a read of a VF, which no longer exists, is logged as
+  PCI_ERR_UNC_IDE_CHECK in that VF instead of in the PF (section 8.5).
+  Section 8.5 does not name a VF that does not exist, so the specification
+  should settle which log takes it (section 9 of
+  [doc/extra_seeds.rst](doc/extra_seeds.rst)).
 - The reference model accepts a DMA request of a function either taken or
   refused while a fence that a received TLP raises is still on its way, and
   for a fence from a stream failure that window is not bounded by the
