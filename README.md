@@ -147,25 +147,31 @@ first path of the layout estimate, which is the path the slack belongs to.
 Synthesis trades spare time for area, so most figures sit just above
 +100 ps.
 
-Every figure of the table was measured on this release's RTL, after the
-split of spk_tdi, spk_tx_stream, spk_mmio, spk_msix_err, spk_rx_stream and
-spk_gcm into submodules, the reset of the GCM aligner's byte masks, the
-GHASH backlog limit of LANES + 2 and the router's configuration request
-queue of four entries. Every unit and the top meet the target.
-spk_rx_router, spk_msix_err and spk_gcm gave figures that differ from their
-last runs, which were on older RTL. spk_mmio and spk_rx_stream, which were
-only split into submodules since their last runs, gave the same figures as
-before. spk_tx_stream and spk_top were synthesized again after the transmit
-fence decision moved onto registers, and spk_tdi after `link_reset` was made
-to clear the stream failures.
+Every figure of the table was measured on this release's final RTL, after
+the split of spk_tdi, spk_tx_stream, spk_mmio, spk_msix_err, spk_rx_stream
+and spk_gcm into submodules, the reset of the GCM aligner's byte masks, the
+GHASH backlog limit of LANES + 2, the router's configuration request queue
+of four entries, and the last three changes: the transmit fence decision
+from a register copy of the queue head, the end of a stream completion's
+read at the tag verdict when its status is an error, and the clearing of
+every stream failure on `link_reset`. Every unit and the top were
+synthesized again after the last change. The units whose RTL the last
+three changes did not touch gave exactly the figures of their previous
+runs. Every unit and the top meet the target. spk_dma meets it with no time
+to spare (+100 ps, on the increment of its write engine's current address).
 
-spk_top meets the target at +155 ps. Its worst path had started at the
-bypass select of the transmit engine's output FIFO and run through the fence
-decision of the transmit port and the XOR of H into the tag of a discard
-TLP, to `m_tx_data` (+52 ps). The fence decision now reads a register copy
-of the queue head (design review section 5, row 16), and the latest path of
-the top is the transmit GCM's GHASH schedule line to the GHASH sum.
-`make synth-top` took 321 s and at most 4.7 GB of memory.
+spk_top meets the target at +126 ps, down from +155 ps on the RTL before the
+stream completion and `link_reset` changes. The latest path of the layout
+estimate is the receive GCM's GHASH schedule line to the GHASH sum, whose
+RTL did not change. With ideal clocks and before repair, the worst path of
+the top runs from the write pointer of the transmit engine's output FIFO to
+the register copy of the queue head that the fence decision now reads
+(design review section 5, row 16). Before that change the latest path had
+run from the bypass select of the same FIFO through the fence decision and
+the XOR of H into the tag of a discard TLP, to `m_tx_data` (+52 ps).
+`make synth-top` took 145 s and at most 4.3 GB of memory.
+
+The figures of each unit and of the top are listed below.
 
 | Design | Slack at 2,083 ps (ps) | Cells | Macros | Worst path | Measured by |
 |---|---|---|---|---|---|
@@ -173,16 +179,16 @@ the top is the transmit GCM's GHASH schedule line to the GHASH sum.
 | spk_key_store | +124 | 58,538 | 92 | key load power register to the wide register | `make synth-spk_key_store` |
 | spk_rx_parser | +132 | 9,455 | 0 | framing active flag to the error header register | `make synth-spk_rx_parser` |
 | spk_rx_router | +275 | 18,913 | 0 | parser header input to the busy function register of the input stage | `make synth-spk_rx_router` |
-| spk_rx_stream | +103 | 86,768 | 40 | skid register valid flag to the open tag of the beat decode | `make synth-spk_rx_stream` |
+| spk_rx_stream | +105 | 85,776 | 40 | skid register valid flag to the open tag of the beat decode | `make synth-spk_rx_stream` |
 | spk_tx_stream | +171 | 110,699 | 26 | stream stage class register to the GCM message valid output | `make synth-spk_tx_stream` |
-| spk_dma | +108 | 90,295 | 16 | completion lookup tag input to the release R beat count | `make synth-spk_dma` |
+| spk_dma | +100 | 93,078 | 16 | write engine's current address through its increment to the top address bit | `make synth-spk_dma` |
 | spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory | `make synth-spk_mmio` |
 | spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port | `make synth-spk_cfg` |
-| spk_tdi | +378 | 10,612 | 0 | FLR reset ready input to the error event register | `make synth-spk_tdi` |
+| spk_tdi | +378 | 10,612 | 0 | stream active flag to the fence register of a function | `make synth-spk_tdi` |
 | spk_apb | +804 | 2,321 | 0 | APB address to the key data register | `make synth-spk_apb` |
 | spk_msix_err | +110 | 94,182 | 12 | AER configuration access input to the AER log | `make synth-spk_msix_err` |
 | spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable | `make synth-spk_doe` |
-| spk_top, large build | +155 | 1,912,079 | 287 | transmit GCM GHASH schedule line to the GHASH sum | `make synth-top` |
+| spk_top, large build | +126 | 1,912,604 | 287 | receive GCM GHASH schedule line to the GHASH sum | `make synth-top` |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
@@ -222,21 +228,25 @@ leaves the large key store's arrays of 16,384 bits as they were.
 | spk_top, small build | not laid out, stopped in global placement (228,868 cells, 77 RAM macros and the 3 blocks after synthesis) | | | | | | RTL to synthesized netlist equal | `make pnr-top_small` |
 
 The gate-level checks run the synthesized netlist of the small top in the
-event simulator. Both ran on this release's RTL. Their netlists were made
-by the synthesis steps of `make pnr` (`build/pnr/top_small/synth/status`
-and `build/pnr/<layout>/synth/named.v` of gcm, gcm_rx and key_store_small),
-and both GCM layouts start from these netlists. The small top has 229,560
-cells and 77 RAM macros, the small GCMs 523,301 (transmit) and 524,172 cells
-(receive) with 46 register file macros each, and the small key store 56,880
-cells and 138 RAM macros. The same stream sequence on the RTL in the event
+event simulator. Both ran on this release's final RTL. Their netlists were
+made by the synthesis steps of `make pnr` (`build/pnr/top_small/synth/status`
+and `build/pnr/<layout>/synth/named.v` of gcm, gcm_rx and key_store_small).
+The small top was synthesized again after the last three RTL changes and
+has 231,535 cells and 77 RAM macros. The netlists of the small GCMs, 523,301
+(transmit) and 524,172 cells (receive) with 46 register file macros each,
+and of the small key store, 56,880 cells and 138 RAM macros, were reused,
+because their RTL has not changed since they were synthesized, and both GCM
+layouts start from them. The same stream sequence on the RTL in the event
 simulator, run once by hand with the testbench's file list and seed 14, gave
-the same 5,864 checks, cycle count and latencies as the netlist. Verilator
+the same 5,950 checks, cycle count and latencies as the netlist. Verilator
 draws other traffic from that seed (6,137 checks in
-`make test-top-stream-small`).
+`make test-top-stream-small`, not rerun since the last RTL changes).
+
+The results of both checks are listed below.
 
 | Check | Netlist | Result | Measured by |
 |---|---|---|---|
-| top-stream-small sequence, seed 14 | small top (229,560 cells), GCMs and key store as RTL | 5,864 checks passed, 0 failed, in 3,549 cycles | `make test-top-stream-gate` |
+| top-stream-small sequence, seed 14 | small top (231,535 cells), GCMs and key store as RTL | 5,950 checks passed, 0 failed, in 3,533 cycles | `make test-top-stream-gate` |
 | Reset from unknown register values, then 200 idle cycles | small top with the netlists of both GCMs and the small key store | every control output known | `make test-top-reset-gate` |
 
 `make formal` gave the results below. Each proof runs at two functions, two
@@ -291,7 +301,7 @@ Missed targets:
   it, because the 40% utilisation counts the block abstracts. The small key
   store (now 138 RAM macros), both small GCMs and the large key store route
   with no violation on this release's RTL. Both gate-level checks pass on
-  netlists synthesized from this release's RTL.
+  netlists synthesized from this release's final RTL.
 
 Weaknesses found by tests, probes or reading the design:
 
