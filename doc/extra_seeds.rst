@@ -352,8 +352,11 @@ or 0x0000000A.
 
 The specification's ``link_reset`` section (11.2) tears every stream down as
 by STREAM_OFF, and STREAM_OFF leaves the stream inactive and not failed
-(section 6.4), so the register must read zero. The seeds are left failing.
-The six fixed seeds of the test's make targets do not reach this case.
+(section 6.4), so the register must read zero. The design now clears every
+stream's failure and cause on ``link_reset``, and the six seeds pass (171,678,
+168,289, 167,217, 165,629 and 164,997 cycles for 7007, 7008, 7009, 7015 and
+7018, and 140,169 for 8013). Seeds 7009 and 8013 run in ``make test`` as
+test-top-random-block-4 and test-top-random-block-small-4.
 
 7.2 Model changes
 -----------------

@@ -106,10 +106,11 @@ top-random, top-random-2                       Random traffic of every function 
 top-random-small                               The same random test in the small build
 top-random-events                              The random test with stream failures, locked-field
                                                writes, FLR and ``link_reset``
-top-random-block-1 to 3                        Random test of the whole block, every event kind in one
+top-random-block-1 to 4                        Random test of the whole block, every event kind in one
                                                run, up to three events an epoch, at least 10,000 TLPs
-                                               received on ``s_rx``
-top-random-block-small-1 to 3                  The same test in the small build
+                                               received on ``s_rx``. Seed 7009 of target 4 fails a stream
+                                               before ``link_reset``, which must leave it not failed
+top-random-block-small-1 to 4                  The same test in the small build, seed 8013 for target 4
 top-key-reload, top-key-zeroize                Transmit key reload and zeroization under waiting TLPs
 top-keyset-hold                                KEYSET while TLPs wait for credits
 top-rx-key-race, top-rx-key-race-small         Receive key load racing the first TLPs under it

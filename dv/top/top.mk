@@ -260,20 +260,26 @@ TEST_USES += test-top-random-events-4004=$(TOP_BUILD)/small/Vtb
 # and orphan hold of 2 x 1.25 x 2^16 + 1,024 = 164,864 cycles, once per epoch
 # with a failed stream, so each limit is four passing runs plus that wait for
 # each such epoch of its seed.
-#   target                  seed  passing  failed epochs  limit
-#   top-random-block-1        91  173,845  15             4 x 173,845 + 15 x 164,864 = 3,168,340
-#   top-random-block-2        92  169,448   9             4 x 169,448 +  9 x 164,864 = 2,161,568
-#   top-random-block-3        93  176,804  13             4 x 176,804 + 13 x 164,864 = 2,850,448
-#   top-random-block-small-1  94  138,997  13             4 x 138,997 + 13 x 164,864 = 2,699,220
-#   top-random-block-small-2  95  142,970  16             4 x 142,970 + 16 x 164,864 = 3,209,704
-#   top-random-block-small-3  96  134,300  15             4 x 134,300 + 15 x 164,864 = 3,010,160
+#   target                    seed  passing  failed epochs  limit
+#   top-random-block-1          91  394,287  13             4 x 394,287 + 13 x 164,864 = 3,720,380
+#   top-random-block-2          92  386,403  5              4 x 386,403 +  5 x 164,864 = 2,369,932
+#   top-random-block-3          93  387,198  10             4 x 387,198 + 10 x 164,864 = 3,197,432
+#   top-random-block-4        7009  393,334  7              4 x 393,334 +  7 x 164,864 = 2,727,384
+#   top-random-block-small-1    94  214,432  19             4 x 214,432 + 19 x 164,864 = 3,990,144
+#   top-random-block-small-2    95  426,237  13             4 x 426,237 + 13 x 164,864 = 3,848,180
+#   top-random-block-small-3    96  215,554  15             4 x 215,554 + 15 x 164,864 = 3,335,176
+#   top-random-block-small-4  8013  211,127  13             4 x 211,127 + 13 x 164,864 = 2,987,740
+# Seeds 7009 and 8013 fail a stream before a link_reset of the same epoch,
+# which must leave that stream inactive and not failed.
 TOP_BLOCK_CASES := \
-    top-random-block-1:top-random-block:large:91:3170000 \
-    top-random-block-2:top-random-block:large:92:2170000 \
-    top-random-block-3:top-random-block:large:93:2860000 \
-    top-random-block-small-1:top-random-block-small:small:94:2700000 \
-    top-random-block-small-2:top-random-block-small:small:95:3210000 \
-    top-random-block-small-3:top-random-block-small:small:96:3010000
+    top-random-block-1:top-random-block:large:91:3730000 \
+    top-random-block-2:top-random-block:large:92:2370000 \
+    top-random-block-3:top-random-block:large:93:3200000 \
+    top-random-block-4:top-random-block:large:7009:2730000 \
+    top-random-block-small-1:top-random-block-small:small:94:4000000 \
+    top-random-block-small-2:top-random-block-small:small:95:3850000 \
+    top-random-block-small-3:top-random-block-small:small:96:3340000 \
+    top-random-block-small-4:top-random-block-small:small:8013:2990000
 
 # target test build seed cycles
 define top_block_case

@@ -105,7 +105,7 @@ unless the small build is named.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Unit tests, both builds | every unit test passes | all pass | `make test` |
-| Top-level tests | 85 top-level test targets, both builds and both simulators; all pass except test-top-perf-posted, listed under known issues | all pass | `make test` |
+| Top-level tests | 89 top-level test targets, both builds and both simulators; all pass except test-top-perf-posted, listed under known issues | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
 | Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
@@ -359,6 +359,14 @@ Weaknesses found by tests, probes or reading the design:
   such completions of one read verifies with the discard bit set, the second
   fails the read without ending it, and the tag waits for the completion
   timeout (section 12.4). No test sends that case.
+- Once an error status has ended a read, a later completion for it is
+  logged as an unexpected completion until the tag retires, where section
+  8.2 drops completions after a failure without logging.
+- When the verdict of a stream completion with an error status arrives, the
+  tag table checks its function and stream again but not that the
+  completion was taken after the read's MRd, so an early completion on the
+  read's stream can still end the read. Only a TLP whose tag verifies on
+  that stream can do so.
 - The count of completions awaiting their verdicts is sized from the receive
   path's stages (section 12.4) and checked by an assertion in simulation,
   not by a proof. The GCM latency it is derived from is a constant of the DMA
@@ -375,12 +383,6 @@ Weaknesses found by tests, probes or reading the design:
 - `spk_top.v` is long because it is wiring, and so is most of
   `spk_rx_stream.v` (619 lines). `spk_gcm.v` holds 604 lines. Moving more
   out of either would move names that the bound checkers read.
-- `link_reset` leaves STREAM_STATUS Failed and its cause set on a stream
-  that failed before it, where the specification's teardown as by
-  STREAM_OFF clears them (sections 11.2 and 6.4). Five of 20 extra seeds of
-  top-random-block and one of 20 of top-random-block-small fail on it,
-  given in [doc/extra_seeds.rst](doc/extra_seeds.rst). The six seeds of
-  their make targets pass.
 - The reference model takes a failing TLP whose last beat was taken on
   `s_rx` as checked when `link_reset` rises, although its verdict may still
   be on its way, which the specification leaves to timing. No run has met
@@ -399,7 +401,10 @@ Weaknesses found by tests, probes or reading the design:
   the small one. Their first runs found two faults of the model, both
   fixed: it kept the outcome of a TLP that `link_reset` cut off before its
   last beat, and it held the tag of a failed read after a later error
-  completion had ended it. Six seeds fail on the fault of the design above.
+  completion had ended it. Six seeds failed on a fault of the design,
+  now fixed: `link_reset` left STREAM_STATUS Failed and its cause set on a
+  stream that had failed before it. Seeds 7009 and 8013 run in
+  `make test` as test-top-random-block-4 and test-top-random-block-small-4.
   Seeds 7001 to 7010 of top-random and top-random-small, 20 runs, also
   pass with the model's per-completion ordering, quiescence and
   `link_reset` key checks.
