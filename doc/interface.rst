@@ -1481,6 +1481,9 @@ Clear TLPs take the same buffers and keep their order with stream TLPs.
 
 Each receive error is reported to the MSI-X and error unit (section 13.4) in
 the function that the TLP targets, or in the PF when no function is known.
+A VF that does not exist (VF Enable clear, or its number above NumVFs) is not
+a known function, so its errors are logged in the PF. This holds for the
+errors of every unit in the table below.
 The errors, the unit that reports each one and the AER status bit it sets are
 listed below.
 
