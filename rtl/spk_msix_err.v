@@ -235,6 +235,8 @@ module spk_msix_err #(
       .sta_clr_devsta  (sta_clr_devsta),
       .err_pci_status  (err_pci_status),
       .err_devsta      (err_devsta),
+      .cfg_vf_en       (cfg_vf_en),
+      .cfg_num_vfs     (cfg_num_vfs),
       .cfg_err_en      (cfg_err_en),
       .cfg_serr_en     (cfg_serr_en),
       .if_fence        (if_fence),

@@ -37,6 +37,8 @@ module spk_msix_err_aer #(
     output wire [FUNC_N*3-1:0] err_devsta,
 
     // function state
+    input wire                cfg_vf_en,
+    input wire [        15:0] cfg_num_vfs,
     input wire [FUNC_N*4-1:0] cfg_err_en,
     input wire                cfg_serr_en,
     input wire [  FUNC_N-1:0] if_fence,
@@ -134,14 +136,20 @@ module spk_msix_err_aer #(
   // --------------------------------------------------------------------------
   // Each lane is decoded before its register, into its kind as one bit, its
   // PCI status bits and its function as one bit, to keep the decode off the
-  // logging paths of every function.
+  // logging paths of every function. An AER event that names a function
+  // that does not exist is logged in the PF.
+  reg [      FUNC_N-1:0] func_exists;
   reg [       EVT_N-1:0] lane_aer;
   reg [     EVT_N*3-1:0] lane_k;
   reg [ EVT_N*BIT_N-1:0] lane_kind;
   reg [     EVT_N*5-1:0] lane_pci;
   reg [EVT_N*FUNC_N-1:0] lane_func;
+  reg [       EVT_N-1:0] lane_known;
 
   always @* begin
+    for (f = 0; f < FUNC_N; f = f + 1) begin
+      func_exists[f] = (f == 0) || (cfg_vf_en && (f <= cfg_num_vfs));
+    end
     for (l = 0; l < EVT_N; l = l + 1) begin
       lane_aer[l]    = evt_valid[l];
       lane_k[l*3+:3] = K_UNSUP;
@@ -166,9 +174,13 @@ module spk_msix_err_aer #(
         `SPK_EVT_RX_CA: lane_pci[l*5+P_REC_TA] = 1'b1;
         default: ;
       endcase
+      lane_known[l] = 1'b0;
       for (f = 0; f < FUNC_N; f = f + 1) begin
         lane_func[l*FUNC_N+f] = evt_valid[l] && evt_func[l*FUNC_W+:FUNC_W] == f[FUNC_W-1:0];
+        if (func_exists[f] && lane_func[l*FUNC_N+f]) lane_known[l] = 1'b1;
+        else if (lane_aer[l]) lane_func[l*FUNC_N+f] = 1'b0;
       end
+      if (lane_aer[l] && !lane_known[l]) lane_func[l*FUNC_N] = 1'b1;
     end
   end
 

@@ -1137,6 +1137,7 @@ module tb_msix_err;
     bit fatal;
     bit enabled;
     bit held;
+    if (b >= 0 && !exists(f)) f = 0;
     case (code)
       EVT_CA_SENT: a_pci[f][0] = 1;
       EVT_POISON: a_pci[f][4] = 1;
@@ -1385,6 +1386,32 @@ module tb_msix_err;
     for (int l = 0; l < EVT_N; l++) aer_model_event((l * 5) % FUNC_N, EVT_UNX_CPL, 0);
     msg_check("same-cycle events");
     aer_check(0, "same-cycle PF");
+
+    // Errors of a VF that does not exist log in the PF
+    aer_write(0, 1, 32'hFFFFFFFF);
+    cfg_num_vfs = vf - 1;
+    tick();
+    aer_event(1, vf, EVT_MALF, rand_hdr());
+    aer_event(2, vf, EVT_RX_UR, 0);
+    msg_check("VF above NumVFs");
+    aer_check(0, "VF above NumVFs, PF");
+    aer_check(vf, "VF above NumVFs");
+    aer_write(0, 1, 32'hFFFFFFFF);
+    cfg_num_vfs = FUNC_N - 1;
+    cfg_vf_en = 0;
+    tick();
+    for (int f = 1; f < FUNC_N; f++) begin
+      a_pci[f] = 0;
+      a_devsta[f] = 0;
+      model_reset_func(f);
+    end
+    aer_event(0, FUNC_N - 1, EVT_IDE, rand_hdr());
+    aer_event(3, vf, EVT_CA_SENT, rand_hdr());
+    msg_check("VF Enable clear");
+    aer_check(0, "VF Enable clear, PF");
+    aer_check(FUNC_N - 1, "VF Enable clear");
+    cfg_vf_en = 1;
+    tick();
 
     // Sticky through link reset
     link_reset = 1;
