@@ -417,9 +417,9 @@ n     top-random      top-random-2    small           events          events-400
 20    195,145 pass    202,597 pass    107,317 pass    104,494 pass    103,096 pass
 ====  ==============  ==============  ==============  ==============  ==============
 
-Of the 100 runs, 95 pass. The five that fail (seeds 7509, 7605, 7215, 7309
-and 7315) fail on one case, given in section 9. The five targets themselves
-pass on their own seeds.
+Of the 100 runs, 95 passed. The five that failed (seeds 7509, 7605, 7215,
+7309 and 7315) failed on one case, given in section 9, which is fixed, and
+they now pass. The five targets themselves pass on their own seeds.
 
 9 IDE_CHECK of a VF that no longer exists
 =========================================
@@ -434,6 +434,23 @@ error in the PF when no function is known, and as its own test of a CplLk
 that names a VF above NumVFs reads it. The design left the PF clear and
 logged the error in VF 14, where it showed once the host had enabled the
 VFs again. The other four seeds show the same case for VFs 1, 3, 59 and 62.
-Section 8.5 does not name a VF that does not exist, so the specification
-should state which log takes such an error. The check is kept as the model
-has it.
+
+Section 8.5 of the interface specification now states that a VF that does
+not exist (VF Enable clear, or its number above NumVFs) is no known function.
+The error unit decodes each AER event against VF Enable and NumVFs before
+its event register and logs the event in the PF when its VF does not exist,
+so the fix holds for every unit that reports errors. The unit test of the
+MSI-X and error unit checks an error of a VF above NumVFs and one of a VF
+while VF Enable is clear. The five seeds pass with the event kinds of
+section 8, under a limit of 750,000 cycles in the large build and 1,950,000
+in the small one, with the cycle counts given in the table below.
+
+=====  ==================  =======  =========  ======
+Seed   Test                Build    Cycles     Result
+=====  ==================  =======  =========  ======
+7509   top-random          large    196,147    pass
+7605   top-random-2        large    196,099    pass
+7215   top-random-small    small    103,157    pass
+7309   top-random-small    small    103,246    pass
+7315   top-random-small    small    104,468    pass
+=====  ==================  =======  =========  ======

@@ -394,13 +394,14 @@ Weaknesses found by tests, probes or reading the design:
   pass with the model's per-completion ordering, quiescence and
   `link_reset` key checks.
 - With the error-log checks, 100 more runs of the five random targets with
-  all ten event kinds ran once outside continuous integration, and 95 pass.
-  The five that fail show one case: a stream completion that arrives after
-  `link_reset` for a read of a VF, which no longer exists, is logged as
-  PCI_ERR_UNC_IDE_CHECK in that VF instead of in the PF (section 8.5).
-  Section 8.5 does not name a VF that does not exist, so the specification
-  should settle which log takes it (section 9 of
-  [doc/extra_seeds.rst](doc/extra_seeds.rst)).
+  all ten event kinds ran once outside continuous integration, and 95
+  passed. The five that failed showed one case, now fixed: a stream
+  completion that arrives after `link_reset` for a read of a VF, which no
+  longer exists, was logged as PCI_ERR_UNC_IDE_CHECK in that VF instead of
+  in the PF. Section 8.5 of the interface specification now names a VF that
+  does not exist as no known function, and the error unit logs every AER
+  error of such a VF in the PF. The five seeds (7509, 7605, 7215, 7309 and
+  7315) pass (section 9 of [doc/extra_seeds.rst](doc/extra_seeds.rst)).
 - The reference model accepts a DMA request of a function either taken or
   refused while a fence that a received TLP raises is still on its way, and
   for a fence from a stream failure that window is not bounded by the
