@@ -191,7 +191,7 @@ The figures of each unit and of the top are listed below.
 | spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port | `make synth-spk_cfg` |
 | spk_tdi | +378 | 10,612 | 0 | stream active flag to the fence register of a function | `make synth-spk_tdi` |
 | spk_apb | +804 | 2,321 | 0 | APB address to the key data register | `make synth-spk_apb` |
-| spk_msix_err | +110 | 94,182 | 12 | AER configuration access input to the AER log | `make synth-spk_msix_err` |
+| spk_msix_err | +164 | 93,827 | 12 | AER configuration access input to the AER log | `make synth-spk_msix_err` |
 | spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable | `make synth-spk_doe` |
 | spk_top, large build | +126 | 1,912,604 | 287 | receive GCM GHASH schedule line to the GHASH sum | `make synth-top` |
 
