@@ -236,22 +236,23 @@ The gate-level checks run the synthesized netlist of the small top in the
 event simulator. Both ran on this release's final RTL. Their netlists were
 made by the synthesis steps of `make pnr` (`build/pnr/top_small/synth/status`
 and `build/pnr/<layout>/synth/named.v` of gcm, gcm_rx and key_store_small).
-The small top was synthesized again after the last three RTL changes and
-has 231,535 cells and 77 RAM macros. The netlists of the small GCMs, 523,301
-(transmit) and 524,172 cells (receive) with 46 register file macros each,
-and of the small key store, 56,880 cells and 138 RAM macros, were reused,
-because their RTL has not changed since they were synthesized, and both GCM
-layouts start from them. The same stream sequence on the RTL in the event
-simulator, run once by hand with the testbench's file list and seed 14, gave
-the same 5,950 checks, cycle count and latencies as the netlist. Verilator
-draws other traffic from that seed (6,137 checks in
-`make test-top-stream-small`, not rerun since the last RTL changes).
+The small top was synthesized again after the last RTL change, which logs
+an AER event that names a VF that does not exist in the PF, and has 231,882
+cells and 77 RAM macros. The netlists of the small GCMs, 523,301 (transmit)
+and 524,172 cells (receive) with 46 register file macros each, and of the
+small key store, 56,880 cells and 138 RAM macros, were reused, because their
+RTL has not changed since they were synthesized, and both GCM layouts start
+from them. The same stream sequence on the same RTL in the event simulator,
+run by hand with the testbench's file list and seed 14, gave the same 5,950
+checks, cycle count and latencies as the netlist. Verilator draws other
+traffic from that seed (6,137 checks in `make test-top-stream-small`, not
+rerun since the last RTL changes).
 
 The results of both checks are listed below.
 
 | Check | Netlist | Result | Measured by |
 |---|---|---|---|
-| top-stream-small sequence, seed 14 | small top (231,535 cells), GCMs and key store as RTL | 5,950 checks passed, 0 failed, in 3,533 cycles | `make test-top-stream-gate` |
+| top-stream-small sequence, seed 14 | small top (231,882 cells), GCMs and key store as RTL | 5,950 checks passed, 0 failed, in 3,533 cycles | `make test-top-stream-gate` |
 | Reset from unknown register values, then 200 idle cycles | small top with the netlists of both GCMs and the small key store | every control output known | `make test-top-reset-gate` |
 
 `make formal` gave the results below. Each proof runs at two functions, two
