@@ -561,6 +561,23 @@ cases below. Figures are layout estimates at the slow corner from
        ``make test-top-tx-two-starts``, ``make test-top-stream``,
        ``make test-top-random``, ``make test-top-random-small`` and
        ``make test-top-review``.
+   * - 17
+     - On the final RTL, with AER events of a VF that does not exist moved to
+       the PF, spk_top fell to +56 ps. Its latest path ran from the
+       ``tx_fc_cpld_limit`` port through the credit gap, the grant and the
+       queue pop to the completion header RAM's read register, and the
+       layout estimate adds the clock tree to a path that starts at a port.
+     - medium
+     - The transmit arbiter registers the six credit limits and decides on
+       the value of the previous cycle (specification section 2.5). A limit
+       only grows, so a late limit never overspends, and the registers hold
+       zero through a reset, so nothing is granted in the first cycle after
+       it.
+     - ``make synth-top`` (+122 ps, latest path in the receive GCM's GHASH
+       sum), ``make synth-spk_tx_stream`` (+167 ps), ``make test-tx_stream``,
+       ``make test-top-credits``, ``make test-top-credit-limits``,
+       ``make test-top-first-access`` and ``make test-top-perf-posted``
+       (0.00% transmit idle beats).
 
 6 Key hazards under traffic
 ===========================

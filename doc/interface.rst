@@ -267,7 +267,9 @@ beat and adds its credits to the consumed counters when its first beat is
 transferred. When a bit of ``tx_fc_inf`` is high, that credit type does not
 gate and its limit is ignored. The limits must be valid from the first cycle
 after ``link_reset`` and ``rst`` end, and may only grow (modulo the counter
-width) while the link is up.
+width) while the link is up. The block registers each limit and decides on
+the value of the previous cycle, so a new limit gates from the cycle after
+it is presented and no TLP is granted in the first cycle after a reset.
 
 2.6 MMIO master
 ---------------

@@ -58,14 +58,45 @@ module spk_tx_arbiter #(
   wire [4:0] cpl_need = cpl_len[6:2] + {4'd0, (cpl_len[1:0] != 2'd0)};
   wire [4:0] ret_need = ret_len[6:2] + {4'd0, (ret_len[1:0] != 2'd0)};
 
+  // --------------------------------------------------------------------------
+  // Credit limits
+  // --------------------------------------------------------------------------
+  // The limits are registered to keep the port off the grant path. A limit
+  // only grows, so using it a cycle late never overspends, and the registers
+  // hold zero through a reset, which grants nothing in its first cycle after.
+  reg [7:0] ph_limit_reg;
+  reg [7:0] nph_limit_reg;
+  reg [7:0] cplh_limit_reg;
+  reg [11:0] pd_limit_reg;
+  reg [11:0] npd_limit_reg;
+  reg [11:0] cpld_limit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ph_limit_reg   <= 8'd0;
+      nph_limit_reg  <= 8'd0;
+      cplh_limit_reg <= 8'd0;
+      pd_limit_reg   <= 12'd0;
+      npd_limit_reg  <= 12'd0;
+      cpld_limit_reg <= 12'd0;
+    end else begin
+      ph_limit_reg   <= tx_fc_ph_limit;
+      nph_limit_reg  <= tx_fc_nph_limit;
+      cplh_limit_reg <= tx_fc_cplh_limit;
+      pd_limit_reg   <= tx_fc_pd_limit;
+      npd_limit_reg  <= tx_fc_npd_limit;
+      cpld_limit_reg <= tx_fc_cpld_limit;
+    end
+  end
+
   // Limit minus (consumed + pending) modulo the field must not exceed half
   // the field range.
-  wire [7:0] ph_gap = tx_fc_ph_limit - (ph_used_reg + 8'd1);
-  wire [7:0] nph_gap = tx_fc_nph_limit - (nph_used_reg + 8'd1);
-  wire [7:0] cplh_gap = tx_fc_cplh_limit - (cplh_used_reg + 8'd1);
-  wire [11:0] pd_gap = tx_fc_pd_limit - (pd_used_reg + {7'd0, p_need});
-  wire [11:0] npd_gap = tx_fc_npd_limit - (npd_used_reg + {7'd0, np_need});
-  wire [11:0] cpld_gap = tx_fc_cpld_limit - (cpld_used_reg + {7'd0, cpl_need});
+  wire [7:0] ph_gap = ph_limit_reg - (ph_used_reg + 8'd1);
+  wire [7:0] nph_gap = nph_limit_reg - (nph_used_reg + 8'd1);
+  wire [7:0] cplh_gap = cplh_limit_reg - (cplh_used_reg + 8'd1);
+  wire [11:0] pd_gap = pd_limit_reg - (pd_used_reg + {7'd0, p_need});
+  wire [11:0] npd_gap = npd_limit_reg - (npd_used_reg + {7'd0, np_need});
+  wire [11:0] cpld_gap = cpld_limit_reg - (cpld_used_reg + {7'd0, cpl_need});
 
   wire p_credit = (tx_fc_inf[0] || (ph_gap <= 8'd128)) && (tx_fc_inf[1] || (pd_gap <= 12'd2048));
   wire np_credit = (tx_fc_inf[2] || (nph_gap <= 8'd128)) &&
