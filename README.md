@@ -156,25 +156,29 @@ Every figure of the table was measured on this release's final RTL, after
 the split of spk_tdi, spk_tx_stream, spk_mmio, spk_msix_err, spk_rx_stream
 and spk_gcm into submodules, the reset of the GCM aligner's byte masks, the
 GHASH backlog limit of LANES + 2, the router's configuration request queue
-of four entries, and the last three changes: the transmit fence decision
-from a register copy of the queue head, the end of a stream completion's
-read at the tag verdict when its status is an error, and the clearing of
-every stream failure on `link_reset`. Every unit and the top were
-synthesized again after the last change. The units whose RTL the last
-three changes did not touch gave exactly the figures of their previous
-runs. Every unit and the top meet the target. spk_dma meets it with no time
-to spare (+100 ps, on the increment of its write engine's current address).
+of four entries, and the last changes: the transmit fence decision from a
+register copy of the queue head, the end of a stream completion's read at
+the tag verdict when its status is an error, the clearing of every stream
+failure on `link_reset`, the logging of AER events of a VF that does not
+exist in the PF, and the registered transmit credit limits. Each unit that
+these changes touched was synthesized again after its change, and the top
+after the last one. The other units gave exactly the figures of their
+previous runs. Every unit and the top meet the target. spk_dma meets it
+with no time to spare (+100 ps, on the increment of its write engine's
+current address).
 
-spk_top meets the target at +126 ps, down from +155 ps on the RTL before the
-stream completion and `link_reset` changes. The latest path of the layout
-estimate is the receive GCM's GHASH schedule line to the GHASH sum, whose
-RTL did not change. With ideal clocks and before repair, the worst path of
-the top runs from the write pointer of the transmit engine's output FIFO to
-the register copy of the queue head that the fence decision now reads
-(design review section 5, row 16). Before that change the latest path had
-run from the bypass select of the same FIFO through the fence decision and
-the XOR of H into the tag of a discard TLP, to `m_tx_data` (+52 ps).
-`make synth-top` took 145 s and at most 4.3 GB of memory.
+spk_top meets the target at +122 ps. The latest path of the layout estimate
+is the receive GCM's GHASH schedule line to the GHASH sum. With ideal clocks
+and before repair, the worst path of the top runs from the write pointer of
+the transmit engine's output FIFO to the register copy of the queue head
+that the fence decision reads (design review section 5, row 16). Before
+that change the latest path had run from the bypass select of the same FIFO
+through the fence decision and the XOR of H into the tag of a discard TLP,
+to `m_tx_data` (+52 ps). After the AER change the top fell to +56 ps on a
+path from the `tx_fc_cpld_limit` port through the credit grant to the
+completion header RAM, which the registered credit limits closed (row 17).
+`make synth-top` took 141 s and at most 4.3 GB of memory. Runs on the same
+RTL give the same figures.
 
 The figures of each unit and of the top are listed below.
 
@@ -185,7 +189,7 @@ The figures of each unit and of the top are listed below.
 | spk_rx_parser | +132 | 9,455 | 0 | framing active flag to the error header register | `make synth-spk_rx_parser` |
 | spk_rx_router | +275 | 18,913 | 0 | parser header input to the busy function register of the input stage | `make synth-spk_rx_router` |
 | spk_rx_stream | +105 | 85,776 | 40 | skid register valid flag to the open tag of the beat decode | `make synth-spk_rx_stream` |
-| spk_tx_stream | +171 | 110,699 | 26 | stream stage class register to the GCM message valid output | `make synth-spk_tx_stream` |
+| spk_tx_stream | +167 | 110,537 | 26 | stream stage start wait flag to the GCM message IV output | `make synth-spk_tx_stream` |
 | spk_dma | +100 | 93,078 | 16 | write engine's current address through its increment to the top address bit | `make synth-spk_dma` |
 | spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory | `make synth-spk_mmio` |
 | spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port | `make synth-spk_cfg` |
@@ -193,7 +197,7 @@ The figures of each unit and of the top are listed below.
 | spk_apb | +804 | 2,321 | 0 | APB address to the key data register | `make synth-spk_apb` |
 | spk_msix_err | +164 | 93,827 | 12 | AER configuration access input to the AER log | `make synth-spk_msix_err` |
 | spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable | `make synth-spk_doe` |
-| spk_top, large build | +126 | 1,912,604 | 287 | receive GCM GHASH schedule line to the GHASH sum | `make synth-top` |
+| spk_top, large build | +122 | 1,911,159 | 287 | receive GCM GHASH schedule line to the GHASH sum | `make synth-top` |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
@@ -236,15 +240,16 @@ The gate-level checks run the synthesized netlist of the small top in the
 event simulator. Both ran on this release's final RTL. Their netlists were
 made by the synthesis steps of `make pnr` (`build/pnr/top_small/synth/status`
 and `build/pnr/<layout>/synth/named.v` of gcm, gcm_rx and key_store_small).
-The small top was synthesized again after the last RTL change, which logs
-an AER event that names a VF that does not exist in the PF, and has 231,882
-cells and 77 RAM macros. The netlists of the small GCMs, 523,301 (transmit)
+The small top was synthesized again after the last RTL change, which
+registers the transmit credit limits, and has 231,607 cells and 77 RAM
+macros. The netlists of the small GCMs, 523,301 (transmit)
 and 524,172 cells (receive) with 46 register file macros each, and of the
 small key store, 56,880 cells and 138 RAM macros, were reused, because their
 RTL has not changed since they were synthesized, and both GCM layouts start
-from them. The same stream sequence on the same RTL in the event simulator,
-run by hand with the testbench's file list and seed 14, gave the same 5,950
-checks, cycle count and latencies as the netlist. Verilator draws other
+from them. The same stream sequence on the RTL in the event simulator, run
+by hand with the testbench's file list and seed 14 before the credit limits
+were registered, gave the same 5,950 checks, cycle count and latencies as
+the netlist. Verilator draws other
 traffic from that seed (6,137 checks in `make test-top-stream-small`, not
 rerun since the last RTL changes).
 
@@ -252,7 +257,7 @@ The results of both checks are listed below.
 
 | Check | Netlist | Result | Measured by |
 |---|---|---|---|
-| top-stream-small sequence, seed 14 | small top (231,882 cells), GCMs and key store as RTL | 5,950 checks passed, 0 failed, in 3,533 cycles | `make test-top-stream-gate` |
+| top-stream-small sequence, seed 14 | small top (231,607 cells), GCMs and key store as RTL | 5,950 checks passed, 0 failed, in 3,533 cycles | `make test-top-stream-gate` |
 | Reset from unknown register values, then 200 idle cycles | small top with the netlists of both GCMs and the small key store | every control output known | `make test-top-reset-gate` |
 
 `make formal` gave the results below. Each proof runs at two functions, two
