@@ -134,7 +134,7 @@ unless the small build is named.
 | DMA release, last verdict to first R beat | 1 cycle | | `make test-dma` |
 | Line and branch coverage, total | 99.4% of lines, 99.4% of branches (failing runs write no coverage) | at least 90% each | `make coverage` |
 | Cover points of the test plan | 146 of 146 hit, none waived | every point hit | `make coverage` |
-| `make ci` wall time, clean clone, 8 cores | 1,429 s (23.8 minutes), with a simulator build and seed runs beside it at the lowest priority. Each top-level coverage build took about 810 s, the longest test target test-gcm 1,008 s, and the mutants and proofs 17 minutes beside the tests | 30 minutes | `.ci/run` |
+| `make ci` wall time, clean clone, 8 cores | 1,099 s (18.3 minutes) on a machine otherwise idle, with the mutants and proofs beside the tests | 30 minutes | `.ci/run` |
 | Top-level simulator build, large build without coverage | 9 minutes 22 seconds and 3.0 GB at most, on a loaded machine, where the build of the previous release took 24 minutes and 8.2 GB, since each group of tests compiles as a function of its own | | `make build/top/large/Vtb` |
 | Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time), in about 8 minutes | at most 2 waived | `make mutants` |
 | Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
@@ -270,11 +270,11 @@ beside the tests.
 
 | Property | Result | Depth |
 |---|---|---|
-| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 53 s | unbounded |
-| No TLP of a bound function leaves unencrypted | pass, 325 s | 18 |
-| No byte of a TLP that failed its tag reaches AXI | pass, 219 s | 12 |
-| No key and counter pair transmits twice | pass, 161 s | unbounded (k-induction) |
-| Every read tag retires exactly once | pass, 46 s | unbounded |
+| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 34 s | unbounded |
+| No TLP of a bound function leaves unencrypted | pass, 284 s | 18 |
+| No byte of a TLP that failed its tag reaches AXI | pass, 206 s | 12 |
+| No key and counter pair transmits twice | pass, 113 s | unbounded (k-induction) |
+| Every read tag retires exactly once | pass, 34 s | unbounded |
 
 ## Known issues
 
