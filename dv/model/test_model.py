@@ -10,6 +10,8 @@ import traceback
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from cocotbext.pcie.core.tlp import TlpType  # noqa: E402
+from cryptography.hazmat.primitives.ciphers import (Cipher, algorithms,  # noqa: E402
+                                                    modes)
 from spk_model import Params, aer, tlps, wire  # noqa: E402
 from spk_model.endpoint import (RX, TX, Endpoint, mmio_read_plan,  # noqa: E402
                                 mmio_write_burst)
@@ -95,6 +97,260 @@ def seal_open_round_trip():
     discard = wire.seal(key, 3, 1, 0, 7, header, b"", discard=1)
     assert wire.open_tlp(key, discard)[2] == b""
     assert len(wire.to_beats([sealed, sealed], 2)) == 2
+
+
+# ----------------------------------------------------------------------------
+# Integrity-only streams
+# ----------------------------------------------------------------------------
+def gf_multiply(x, y):
+    """Product in GF(2^128) with the bit order of GCM, blocks as big-endian ints."""
+    product = 0
+    for bit in range(127, -1, -1):
+        if (x >> bit) & 1:
+            product ^= y
+        y = (y >> 1) ^ (0xE1 << 120) if y & 1 else y >> 1
+    return product
+
+
+def ghash(hash_block, data):
+    h = int.from_bytes(hash_block, "big")
+    state = 0
+    for start in range(0, len(data), 16):
+        state = gf_multiply(state ^ int.from_bytes(data[start:start + 16], "big"), h)
+    return state.to_bytes(16, "big")
+
+
+def padded(data):
+    return data + bytes(-len(data) % 16)
+
+
+def aes_block(key, block):
+    encryptor = Cipher(algorithms.AES(key), modes.ECB()).encryptor()
+    return encryptor.update(block) + encryptor.finalize()
+
+
+def reference_tag(key, dw0, counter, header, text, discard=0):
+    """GCM tag over the bytes on the wire, by a route apart from the model's."""
+    iv = dw0 + counter.to_bytes(8, "big")
+    aad = dw0 + header
+    lengths = ((8 * len(aad)) | (discard << 63)).to_bytes(8, "big") \
+        + (8 * len(text)).to_bytes(8, "big")
+    digest = ghash(aes_block(key, bytes(16)), padded(aad) + padded(text) + lengths)
+    mask = aes_block(key, iv + bytes([0, 0, 0, 1]))
+    return bytes(a ^ b for a, b in zip(digest, mask))
+
+
+def integrity_dw0(stream, sub, key_set, discard=0):
+    return bytes([0x9E, stream, sub << 6 | key_set << 5 | discard << 4 | 0x08, 0x00])
+
+
+@case
+def reference_tag_matches_worked_example():
+    key = bytes(range(32))
+    header = bytes.fromhex("40000002030000FF80001000")
+    text = bytes.fromhex("5BD1CD2505441F6A")
+    dw0 = bytes.fromhex("9E052000")
+    assert reference_tag(key, dw0, 0x102, header, text) == \
+        bytes.fromhex("FDB3A23C260C5DB7DAEE315E9BC0407C")
+    assert reference_tag(key, dw0, 0x102, header, text, discard=1) == \
+        bytes.fromhex("0F23A28A0C45C267731DAB3446EE37FC")
+
+
+@case
+def integrity_only_tags():
+    lengths = list(range(0, 320, 4)) + [1, 3, 15, 17, 33, 255, 4096]
+    for index, nbytes in enumerate(lengths):
+        key = bytes((7 * index + k) & 0xFF for k in range(32))
+        stream, sub, key_set = index % 16, index % 3, (index >> 1) & 1
+        counter = (0x0123456789AB0000 * (index + 1)) & wire.CTR_MAX
+        if nbytes % 4:
+            header = bytes.fromhex("40000000030000FF80001000")
+        else:
+            address = 0x1_2000_0000 if index % 2 else 0x8000_0000
+            header = tlps.header_bytes(tlps.mem_write(0x0300, address, bytes(max(nbytes, 4))))
+            header = header if nbytes else bytes([header[0] & 0xBF]) + header[1:]
+        payload = bytes((31 * index + 5 * k + 1) & 0xFF for k in range(nbytes))
+        sealed = wire.seal(key, stream, sub, key_set, counter, header, payload, integrity=1)
+        dw0 = integrity_dw0(stream, sub, key_set)
+        tag = reference_tag(key, dw0, counter, header, payload)
+        assert sealed[:4] == dw0, nbytes
+        assert sealed[4:12] == counter.to_bytes(8, "big")
+        assert sealed[12:12 + len(header)] == header
+        assert sealed[12 + len(header):-16] == payload, nbytes
+        assert sealed[-16:] == tag, nbytes
+        fields, got_header, plain = wire.open_tlp(key, sealed)
+        assert fields["integrity"] == 1 and fields["reserved"] == 0 and plain == payload
+        assert got_header == header and wire.open_tlp(key, sealed, 1)[2] == payload
+
+        # discard
+        discard = wire.seal(key, stream, sub, key_set, counter, header, payload, discard=1,
+                            integrity=1)
+        hash_block = aes_block(key, bytes(16))
+        assert discard[:4] == integrity_dw0(stream, sub, key_set, 1)
+        assert discard[-16:] == bytes(a ^ b for a, b in zip(tag, hash_block)), nbytes
+        assert discard[-16:] == reference_tag(key, dw0, counter, header, payload, 1)
+        assert discard[12 + len(header):-16] == payload
+        assert wire.open_tlp(key, discard)[2] == payload
+
+        # flipped mode bit and payload byte
+        flipped = bytearray(sealed)
+        flipped[2] ^= 0x08
+        assert wire.open_tlp(key, bytes(flipped))[2] is None
+        assert wire.open_tlp(key, bytes(flipped), 0)[2] is None
+        assert wire.open_tlp(key, sealed, 0)[2] is None
+        if nbytes:
+            flipped = bytearray(sealed)
+            flipped[12 + len(header) + index % nbytes] ^= 0x01
+            assert wire.open_tlp(key, bytes(flipped))[2] is None, nbytes
+
+
+def integrity_endpoint(integrity):
+    ep = Endpoint(Params("large"))
+    ep.cfg.apply(0, 0x10, 0xF, 0x80000000)
+    ep.cfg.apply(0, 0x04, 0x3, 0x6)
+    key = bytes(range(0x40, 0x60))
+    for direction in (RX, TX):
+        for sub in range(3):
+            ep.key_load(direction, 6, sub, 0, key, 0x30)
+    assert ep.command(8, 0, 6, 0, integrity=integrity) == 0
+    assert [ep.command(op, 0, 6, 0) for op in (1, 2, 3)] == [0, 0, 0]
+    write = tlps.mem_write(0, 0x80000200, bytes(range(0x10, 0x30)))
+    return ep, key, tlps.header_bytes(write), bytes(write.data)
+
+
+@case
+def integrity_only_receive():
+    ep, key, header, payload = integrity_endpoint(1)
+    assert ep.integrity[6] == 1 and ep.integrity[5] == 0
+    sealed = wire.seal(key, 6, 0, 0, 0x30, header, payload, integrity=1)
+    disp = ep.receive(sealed)
+    assert disp.action == "deliver", disp.reason
+    addr, beats = disp.axi_writes[0]
+    assert addr == 0x200 and len(beats) == 4
+    assert bytes(beats[word][lane] for word in range(4) for lane in range(8)) == payload
+    sealed = wire.seal(key, 6, 0, 0, 0x31, header, payload, discard=1, integrity=1)
+    disp = ep.receive(sealed)
+    assert disp.counted_discard and ep.discard_count == 1 and not ep.failed[6]
+
+    # a flipped mode bit fails the tag, and so does a flipped payload byte
+    flipped = bytearray(wire.seal(key, 6, 0, 0, 0x32, header, payload, integrity=1))
+    flipped[2] ^= 0x08
+    disp = ep.receive(bytes(flipped))
+    assert disp.reason == "tag failure" and disp.stream_fail == (6, 1)
+    assert ep.rx_next[(6, 0, 0)] == 0x33
+    ep, key, header, payload = integrity_endpoint(1)
+    flipped = bytearray(wire.seal(key, 6, 0, 0, 0x30, header, payload, integrity=1))
+    flipped[len(header) + 12 + 5] ^= 0x01
+    assert ep.receive(bytes(flipped)).stream_fail == (6, 1)
+
+    # either mode sealed for the other stream kind fails its tag
+    ep, key, header, payload = integrity_endpoint(0)
+    sealed = wire.seal(key, 6, 0, 0, 0x30, header, payload, integrity=1)
+    assert ep.receive(sealed).stream_fail == (6, 1)
+    ep, key, header, payload = integrity_endpoint(1)
+    sealed = wire.seal(key, 6, 0, 0, 0x30, header, payload)
+    assert ep.receive(sealed).stream_fail == (6, 1)
+
+    # the mode lasts until the next STREAM_ON
+    ep, key, header, payload = integrity_endpoint(1)
+    assert ep.command(4, 0, 6, 0) == 0 and ep.command(9, 0, 6, 0) == 0
+    assert not ep.active[6] and ep.integrity[6] == 1
+    for direction in (RX, TX):
+        for sub in range(3):
+            ep.key_load(direction, 6, sub, 0, key, 0)
+    assert ep.command(8, 0, 6, 0) == 0 and ep.integrity[6] == 0
+
+
+def integrity_transmit(integrity):
+    env = Environment(Params("large"), 5)
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.make_key(direction, 4, sub, 0, 0x20)
+            env.key_loaded(direction, 4, sub, 0)
+    assert env.ep.command(8, 0, 4, 0, integrity=integrity) == 0
+    env.ep.cfg.apply(0, 0x04, 3, 6)
+    env.dma_write(1, 0, 0x4000, 1, 6, 1, bytes(range(64)))
+    env.ep.command(1, 0, 4, 0)
+    env.dma_order["w"][0]["protection"] = 4
+    tlp = tlps.mem_write(0, 0x4000, bytes(range(64)))
+    tlp.requester_id = tlps._id(0)
+    return env, env.ep.key(TX, 4, 0, 0), tlps.header_bytes(tlp), bytes(tlp.data)
+
+
+@case
+def integrity_only_transmit():
+    env, key, header, payload = integrity_transmit(1)
+    sealed = wire.seal(key, 4, 0, 0, 0x20, header, payload, integrity=1)
+    env.tx_tlp(sealed, 10)
+    assert env.failed == 0 and env.passed
+    env.tx_tlp(wire.seal(key, 4, 0, 0, 0x21, header, payload, discard=1, integrity=1), 11)
+    assert env.failed == 0 and env.discards_seen == 1
+
+    # encrypted on an integrity-only stream
+    env, key, header, payload = integrity_transmit(1)
+    quiet(lambda: env.tx_tlp(wire.seal(key, 4, 0, 0, 0x20, header, payload), 10))
+    assert env.failed == 1
+
+    # integrity-only on an encrypting stream
+    env, key, header, payload = integrity_transmit(0)
+    quiet(lambda: env.tx_tlp(wire.seal(key, 4, 0, 0, 0x20, header, payload, integrity=1), 10))
+    assert env.failed == 1
+
+    # mode bit or payload changed after the tag
+    for position, mask in ((2, 0x08), (12 + len(header) + 9, 0x40)):
+        env, key, header, payload = integrity_transmit(1)
+        flipped = bytearray(wire.seal(key, 4, 0, 0, 0x20, header, payload, integrity=1))
+        flipped[position] ^= mask
+        quiet(lambda: env.tx_tlp(bytes(flipped), 10))
+        assert env.failed >= 1
+
+
+@case
+def integrity_only_from_the_host():
+    env = Environment(Params("large"), 3)
+    key = bytes(range(0x20, 0x40))
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.key_table[(direction, 2, sub, 0)] = (key, 0x55)
+            env.key_loaded(direction, 2, sub, 0)
+    assert env.ep.command(8, 0, 2, 0, integrity=1) == 0
+    write = tlps.mem_write(0x0300, 0x80002000, bytes(range(0xA0, 0xB4)))
+    header = tlps.header_bytes(write)
+    sealed = env.protect(write, 2)
+    assert sealed[:4] == integrity_dw0(2, 0, 0) and sealed[24:-16] == bytes(write.data)
+    assert sealed[-16:] == reference_tag(key, sealed[:4], 0x55, header, bytes(write.data))
+    discard = env.protect(write, 2, discard=1)
+    assert discard[:4] == integrity_dw0(2, 0, 0, 1)
+    assert discard[-16:] == reference_tag(key, sealed[:4], 0x56, header, bytes(write.data), 1)
+
+
+@case
+def encrypting_stream_unchanged():
+    # wire bytes from the model as it was before integrity-only streams
+    key = bytes(range(0x20, 0x40))
+    write = tlps.mem_write(0x0300, 0x80002000, bytes(range(0xA0, 0xB4)))
+    read = tlps.mem_read(0x0300, 0x1_0000_0040, 64, 9)
+    expected = [
+        "9e020000000000000000005540000005030000ff8000200008f025724a32c1f561495d8b"
+        "357277c0522aabb07be1e85116d527254ecfc5e3a1018ffc",
+        "9e021000000000000000005640000005030000ff80002000c97262d0d64f38cd62e7d5de"
+        "737d9fd03d755d0f66cb32ab0cae7747ceeb5a672a6825ce",
+        "9e024000000000000000005520000010030009ff000000010000004063c89d577b6851db"
+        "2419695adefebef2",
+    ]
+    env = Environment(Params("large"), 3)
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.key_table[(direction, 2, sub, 0)] = (key, 0x55)
+            env.key_loaded(direction, 2, sub, 0)
+    assert env.ep.command(8, 0, 2, 0) == 0 and env.ep.integrity[2] == 0
+    got = [env.protect(write, 2), env.protect(write, 2, discard=1), env.protect(read, 2)]
+    assert [data.hex() for data in got] == expected
+    header = tlps.header_bytes(write)
+    assert wire.seal(key, 2, 0, 0, 0x55, header, bytes(write.data)).hex() == expected[0]
+    assert wire.parse_prefix(got[0])["integrity"] == 0
+    assert wire.open_tlp(key, got[0], 0)[2] == bytes(write.data)
+    assert wire.open_tlp(key, got[0], 1)[2] is None
 
 
 @case

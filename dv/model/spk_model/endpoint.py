@@ -56,6 +56,7 @@ class Endpoint:
         self.failed = [False] * params.stream_n
         self.fail_cause = [0] * params.stream_n
         self.tx_set = [0] * params.stream_n
+        self.integrity = [0] * params.stream_n
         self.keys = {}
         self.retired = {}
         self.zeroize_pending = False
@@ -299,7 +300,8 @@ class Endpoint:
             if self.assigned[f] and self.stream_of[f] == s:
                 self.assigned[f] = False
                 self.bound[f] = False
-        # TLPs sealed before the teardown still leave with the old keys
+        # TLPs sealed before the teardown still leave with the old keys and the
+        # old mode, so integrity[s] is kept until the next STREAM_ON
         for (direction, t, sub, ks), (key, _) in self.keys.items():
             if direction == TX and t == s:
                 self.retired[(s, sub, ks)] = key
@@ -313,9 +315,10 @@ class Endpoint:
     # ------------------------------------------------------------------------
     # Commands, assuming that a waiting command finds its function quiescent
     # ------------------------------------------------------------------------
-    def command(self, op, f, s, key_set, defer=False):
+    def command(self, op, f, s, key_set, defer=False, integrity=0):
         """Status of a command. With defer, LOCK, STOP and UNLOCK take effect
-        only at finish_wait(), when the design ends their wait."""
+        only at finish_wait(), when the design ends their wait. integrity
+        activates a stream integrity-only with STREAM_ON."""
         n, sn = self.p.func_n, self.p.stream_n
         if op in (7, 12, 13, 14, 15):
             return ST_BAD_ARG
@@ -365,6 +368,7 @@ class Endpoint:
                     if (direction, s, sub, 0) not in self.keys:
                         return ST_KEY_INVALID
             self.active[s], self.failed[s], self.tx_set[s] = True, False, 0
+            self.integrity[s] = int(bool(integrity))
             return ST_OK
         if op == OP_STREAM_OFF:
             for g in range(n):
@@ -618,7 +622,7 @@ class Endpoint:
             self.fail_stream(s, SFAIL_COUNTER)
             return False
         self.rx_next[(s, sub, ks)] = "exhausted" if expected == wire.CTR_MAX else expected + 1
-        _, _, plain = wire.open_tlp(key, data)
+        _, _, plain = wire.open_tlp(key, data, self.integrity[s])
         if plain is None:
             result.reason = "tag failure"
             result.stream_fail = (s, SFAIL_TAG)

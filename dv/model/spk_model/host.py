@@ -282,7 +282,9 @@ class Environment:
         if counter is None:
             counter = self.host_ctr.get((stream, sub, key_set), 0)
             self.host_ctr[(stream, sub, key_set)] = (counter + 1) & wire.CTR_MAX
-        sealed = wire.seal(key, stream, sub, key_set, counter, header, payload, discard)
+        integrity = self.ep.integrity[stream] if stream < self.p.stream_n else 0
+        sealed = wire.seal(key, stream, sub, key_set, counter, header, payload, discard,
+                           integrity)
         if bad_tag:
             sealed = sealed[:-1] + bytes([sealed[-1] ^ 0x01])
         return sealed
@@ -652,6 +654,9 @@ class Environment:
             if prefix["counter"] == wire.CTR_MAX:
                 self.tx_exhausted(s)
             self.check(prefix["reserved"] == 0, "tx prefix reserved bits set")
+            if prefix["integrity"] != self.ep.integrity[s]:
+                self.check(False, "tx mode bit %d on stream %d, expected %d"
+                           % (prefix["integrity"], s, self.ep.integrity[s]))
             self.tx_key_set_check(prefix)
             _, header, plain = wire.open_tlp(key, data)
             if is_message(header):

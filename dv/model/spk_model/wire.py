@@ -18,9 +18,10 @@ TAG_BYTES = 16
 # ----------------------------------------------------------------------------
 # Prefix
 # ----------------------------------------------------------------------------
-def prefix_dw0(stream, sub, key_set, discard=0):
+def prefix_dw0(stream, sub, key_set, discard=0, integrity=0):
     return bytes([PREFIX_TYPE, stream & 0xFF,
-                  ((sub & 3) << 6) | ((key_set & 1) << 5) | ((discard & 1) << 4), 0])
+                  ((sub & 3) << 6) | ((key_set & 1) << 5) | ((discard & 1) << 4)
+                  | ((integrity & 1) << 3), 0])
 
 
 def parse_prefix(wire):
@@ -32,7 +33,8 @@ def parse_prefix(wire):
         "sub": wire[2] >> 6,
         "key_set": (wire[2] >> 5) & 1,
         "discard": (wire[2] >> 4) & 1,
-        "reserved": ((wire[2] & 0x0F) << 8) | wire[3],
+        "integrity": (wire[2] >> 3) & 1,
+        "reserved": ((wire[2] & 0x07) << 8) | wire[3],
         "counter": int.from_bytes(wire[4:12], "big"),
     }
 
@@ -65,8 +67,8 @@ def xor_bytes(left, right):
     return bytes(a ^ b for a, b in zip(left, right))
 
 
-def gcm_inputs(stream, sub, key_set, counter, header):
-    dw0 = prefix_dw0(stream, sub, key_set, 0)
+def gcm_inputs(stream, sub, key_set, counter, header, integrity=0):
+    dw0 = prefix_dw0(stream, sub, key_set, 0, integrity)
     iv = dw0 + counter.to_bytes(8, "big")
     aad = dw0 + bytes(header)
     return iv, aad
@@ -76,14 +78,26 @@ def length_block(aad_bytes, text_bytes, discard):
     return struct.pack(">QQ", (aad_bytes * 8) | (discard << 63), text_bytes * 8)
 
 
-def seal(key, stream, sub, key_set, counter, header, payload, discard=0):
+def keystream(key, iv, nbytes):
+    """GCM keystream of a message, which starts at inc32(J0)."""
+    encryptor = Cipher(algorithms.AES(key), modes.CTR(iv + b"\x00\x00\x00\x02")).encryptor()
+    return encryptor.update(bytes(nbytes)) + encryptor.finalize()
+
+
+def seal(key, stream, sub, key_set, counter, header, payload, discard=0, integrity=0):
     """Wire bytes of a stream TLP: prefix, clear header, ciphertext, tag."""
-    iv, aad = gcm_inputs(stream, sub, key_set, counter, header)
-    sealed = AESGCM(key).encrypt(iv, bytes(payload), aad)
+    iv, aad = gcm_inputs(stream, sub, key_set, counter, header, integrity)
+    text = bytes(payload)
+
+    # An integrity-only payload is sealed pre-masked with the keystream, so the
+    # encryption puts it on the wire in clear and hashes exactly those bytes
+    if integrity:
+        text = xor_bytes(text, keystream(key, iv, len(text)))
+    sealed = AESGCM(key).encrypt(iv, text, aad)
     text, tag = sealed[:-TAG_BYTES], sealed[-TAG_BYTES:]
     if discard:
         tag = xor_bytes(tag, hash_key(key))
-    return (prefix_dw0(stream, sub, key_set, discard) + counter.to_bytes(8, "big")
+    return (prefix_dw0(stream, sub, key_set, discard, integrity) + counter.to_bytes(8, "big")
             + bytes(header) + text + tag)
 
 
@@ -98,17 +112,24 @@ def split(wire):
     return fields, bytes(header), bytes(text), bytes(tag)
 
 
-def open_tlp(key, wire):
-    """Decrypt a stream TLP. Returns (fields, header, plaintext or None)."""
+def open_tlp(key, wire, integrity=None):
+    """Check and decrypt a stream TLP. Returns (fields, header, plaintext or
+    None). With integrity given, a mode bit that differs from it fails as a
+    tag would."""
     fields, header, text, tag = split(wire)
+    if integrity is not None and integrity != fields["integrity"]:
+        return fields, header, None
+    integrity = fields["integrity"]
     if fields["discard"]:
         tag = xor_bytes(tag, hash_key(key))
     iv, aad = gcm_inputs(fields["stream"], fields["sub"], fields["key_set"],
-                         fields["counter"], header)
+                         fields["counter"], header, integrity)
     try:
         plain = AESGCM(key).decrypt(iv, text + tag, aad)
     except InvalidTag:
         plain = None
+    if integrity and plain is not None:
+        plain = text
     return fields, header, plain
 
 
