@@ -1146,6 +1146,69 @@ def error_status_after_a_failure():
         assert 5 not in env.dma_mrd_by_tag
 
 
+def late_completions(env, statuses):
+    """Completions of tag 5 sent after its read has ended: the host's first
+    Successful Completion, then copies with each status or poisoned. Returns
+    their dispositions."""
+    sent = []
+    env.submit(env.host_cpl_take(5))
+    sent.append(last_disp(env))
+    for status in statuses:
+        if status == "poison":
+            env.submit(env.host_cpl_take(5, poison=True, copy=True))
+        else:
+            env.submit(env.host_cpl_take(5, status=status, copy=True, count_off=-4))
+        sent.append(last_disp(env))
+    while env.host_cpl:
+        env.submit(env.host_cpl_pop())
+        sent.append(last_disp(env))
+    return sent
+
+
+@case
+def completions_after_the_read_ended():
+    late = (tlps.CPL_CA, tlps.CPL_CRS, 6, "poison", tlps.CPL_UR)
+    for stream, status, bit in ((None, tlps.CPL_UR, aer.REC_MASTER_ABORT),
+                                (None, 5, aer.REC_MASTER_ABORT),
+                                (1, tlps.CPL_CA, aer.REC_TARGET_ABORT),
+                                (None, tlps.CPL_CRS, 0),
+                                (1, tlps.CPL_CRS, 0)):
+        env, mrd = bound_read() if stream else one_read()
+        record, fn = env.ep.cfg.aer[0], env.ep.cfg.funcs[0]
+
+        # the error status ends the read
+        env.submit(env.host_cpl_take(5, status=status, copy=True))
+        assert mrd["failed"] and mrd["ended"]
+        unexpected = 1 << aer.UNX_COMP if status == tlps.CPL_CRS else 0
+        assert record.status == unexpected and fn.status_err == bit
+        logged = (list(record.header), fn.devsta_err)
+
+        # later completions of the read are dropped without logging and count nothing
+        for disp in late_completions(env, late):
+            assert disp.reason == "after failure" and not disp.accepted
+        assert record.status == unexpected and fn.status_err == bit and record.maybe == 0
+        assert (record.header, fn.devsta_err) == logged and not env.ep.messages
+        assert mrd.get("got", 0) == 0 and 5 in env.dma_mrd_by_tag
+        if stream:
+            assert not env.ep.failed[stream] and env.ep.state[0] == 2
+
+        # once the R beats have left the tag is free, and the same tag is unexpected
+        env.r_done(mrd)
+        assert 5 not in env.dma_mrd_by_tag and not env.failed_retired
+        again = env.last_taken["tlp"]
+        for status_after in (None, tlps.CPL_UR):
+            env.ep.cfg.aer[0] = record = aer.Aer(True)
+            env.submit(env.protect(again, stream, status=status_after))
+            assert last_disp(env).reason == "unexpected completion"
+            header = tlps.header_bytes(again)
+            if status_after is not None:
+                header = tlps.with_status(header, 0, status_after)
+            assert record.status == 1 << aer.UNX_COMP
+            assert record.header == aer.header_log(header)
+            assert fn.status_err == bit
+        assert env.failed == 0
+
+
 @case
 def poisoned_off_the_bytes():
     # logged as poisoned, the read fails, and the host's own completions retire the tag

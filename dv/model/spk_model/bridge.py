@@ -411,6 +411,7 @@ COMMANDS = {
     "tags_failed": lambda a: "%d %d %d" % (env.failed_retirements, len(env.failed_retired),
                                            len(env.failed_retired & env.failed_reused)),
     "tags_seen": _tags_seen,
+    "tags_out": lambda a: "%d" % len(env.dma_mrd_by_tag),
     "doe_fw_rd": _doe_fw_rd,
     "doe_fw_wr": _doe_fw_wr,
     "doe_event": _doe_event,
