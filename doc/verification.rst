@@ -126,6 +126,10 @@ top-cpl-status-edge                            UR, CA, CRS and poisoned completi
                                                with their logs, R responses and the reuse of every tag,
                                                and the lower address of the block's own UR and CA
 top-cpl-status-edge-small                      The same test in the small build
+top-cpl-after-end                              Completions of a read after a UR, CA, reserved or CRS
+                                               status ended it, while its tag is held and after it has
+                                               retired, with their logs
+top-cpl-after-end-small                        The same test in the small build
 top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start
 top-rx-status                                  Completion statuses, poisoned data, clear messages and
                                                I/O requests, with their answers and logs
@@ -202,6 +206,15 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   64-byte boundary. The rest is dropped without a log, the read ends with
   SLVERR, and afterwards TAG_N reads held without completions must take every
   tag, those of the failed reads included.
+- top-cpl-after-end ends each read with an error status while the testbench
+  holds ``s_dma_rready`` low, so the tag of the read cannot retire. It then
+  sends the host's first completion of the read, copies with other statuses,
+  poisoned or off the bytes, and the rest of the host's completions. The AER
+  registers, PCI_STATUS and PCI_EXP_DEVSTA of the function are read and
+  cleared after the ending completion and again after the late ones, with
+  ``s_dma_rready`` still low, and the model must still count the tag
+  outstanding. Once the SLVERR beats have left, completions with the same
+  tag are sent one at a time and each must log an unexpected completion.
 - top-rx-mixed fills the link queue in bursts of completions, posted writes
   and reads of 4 to 256 bytes, clear and on a stream. Only a clear TLP of at
   most 8 DW fits in segment 0 beside a second start, which is a write of up to

@@ -700,6 +700,7 @@ module tb;
   `include "spk_tb_tests_random_block.svh"
   `include "spk_tb_tests_cover.svh"
   `include "spk_tb_tests_cpl.svh"
+  `include "spk_tb_tests_cpl_end.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -746,7 +747,9 @@ module tb;
           "top-flr-reassign", "top-fence-write", "top-lock-wait", "top-quiesce-tx",
           "top-quiesce-tx-small":
         return GROUP_LOCK;
-      "top-cpl-status-edge", "top-cpl-status-edge-small": return GROUP_LOCK;
+      "top-cpl-status-edge", "top-cpl-status-edge-small", "top-cpl-after-end",
+          "top-cpl-after-end-small":
+        return GROUP_LOCK;
       "top-fence-error", "top-fence-flr", "top-fence-stop", "top-fence-flr-error",
           "top-fence-pf-reset", "top-fence-vf-disable":
         return GROUP_FENCE;
@@ -833,6 +836,7 @@ module tb;
             "top-lock-wait": test_lock_wait();
             "top-quiesce-tx", "top-quiesce-tx-small": test_quiesce_tx();
             "top-cpl-status-edge", "top-cpl-status-edge-small": test_cpl_status_edge();
+            "top-cpl-after-end", "top-cpl-after-end-small": test_cpl_after_end();
           endcase
         join
       GROUP_FENCE:

@@ -20,7 +20,7 @@ TOP_TB_DEPS  := $(TOP_TB_FILES) $(TOP_DIR)/spk_tb_tests.svh $(TOP_DIR)/spk_tb_pe
 TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh \
                 $(TOP_DIR)/spk_tb_tests_keys.svh $(TOP_DIR)/spk_tb_tests_random.svh \
                 $(TOP_DIR)/spk_tb_tests_cover.svh $(TOP_DIR)/spk_tb_tests_random_block.svh \
-                $(TOP_DIR)/spk_tb_tests_cpl.svh \
+                $(TOP_DIR)/spk_tb_tests_cpl.svh $(TOP_DIR)/spk_tb_tests_cpl_end.svh \
                 $(TOP_DIR)/spk_tb_tests_random_logs.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
@@ -215,6 +215,12 @@ TOP_CASES += \
 TOP_CASES += \
     top-cpl-status-edge:large:87:95000 \
     top-cpl-status-edge-small:small:88:95000
+
+# Completions of a read after an error status ended it, before and after its
+# tag retires
+TOP_CASES += \
+    top-cpl-after-end:large:89:60000 \
+    top-cpl-after-end-small:small:90:60000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
