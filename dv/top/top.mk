@@ -328,9 +328,9 @@ $(foreach case,$(TOP_SIM_CASES),$(eval $(call top_sim_case,$(subst :, ,$(case)))
 # ----------------------------------------------------------------------------
 # Gate-level tests of the small build
 # ----------------------------------------------------------------------------
-# The synthesized netlist of the small top from make pnr runs the stream test,
-# with its GCMs and key store as RTL, and the reset check, with their
-# netlists. The unit checkers bind to modules that the netlist no longer
+# The laid out netlists of the small build's units from make pnr, joined by
+# the small top's glue, run the stream test, with the GCMs and the key store
+# as RTL, and the reset check, with their netlists too. The unit checkers bind to modules that the netlist no longer
 # has, so only the port checker is bound. Each run leaves its exit
 # status for the layout report.
 TOP_GATE_DIR      := $(TOP_BUILD)/gate

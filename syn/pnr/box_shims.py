@@ -54,8 +54,12 @@ def shim(box, source):
     return "\n".join(lines)
 
 
-def main(boxes_path, output_path):
+def main(boxes_path, output_path, modules=None):
     sources, boxes = read_boxes(boxes_path)
+    # Only the boxes of the named modules get a stand-in; the others keep
+    # their netlists.
+    if modules:
+        boxes = [box for box in boxes if box["name"] in sources and sources[box["name"]][0] in modules]
     if not boxes:
         print(f"no black boxes in {boxes_path}", file=sys.stderr)
         return 1
@@ -72,4 +76,4 @@ def main(boxes_path, output_path):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1], sys.argv[2]))
+    sys.exit(main(sys.argv[1], sys.argv[2], set(sys.argv[3:])))

@@ -22,7 +22,8 @@ endif
 # edges, where the port wires could not get past them. Each now keeps its
 # whole halo on every side, which leaves channels between them.
 ifeq ($(DESIGN_NICKNAME),key_store_small)
-export CORE_UTILIZATION = 20
+export DIE_AREA         = 0 0 212 384
+export CORE_AREA        = 1.08 1.08 210.92 382.92
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 4 4
 export RTLMP_ARGS       = -halo_width 4 -halo_height 4 -use_full_halo -target_util $(PLACE_DENSITY)
@@ -31,7 +32,8 @@ endif
 # The power table's register files sit in a corner, and with the platform's
 # narrow halo global routing ran out of tracks between them.
 ifneq ($(filter gcm gcm_rx,$(DESIGN_NICKNAME)),)
-export CORE_UTILIZATION = 45
+export DIE_AREA         = 0 0 384 384
+export CORE_AREA        = 1.08 1.08 382.92 382.92
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 10 10
 endif
@@ -43,16 +45,52 @@ export OPENROAD_HIERARCHICAL = 1
 endif
 
 # The hard macros of the small top stay below M7, which the top's grid and
-# its wires cross them on.
+# its wires cross them on. Their key ports face each other across the top's
+# channels, and the rest of their pins face the top's logic.
 ifneq ($(filter gcm gcm_rx key_store_small,$(DESIGN_NICKNAME)),)
-export MAX_ROUTING_LAYER = M6
+export MAX_ROUTING_LAYER    = M6
+export PRE_IO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)block_pins.tcl
 endif
 
+# The three blocks stand in a row along the bottom, the transmit GCM, the key
+# store and the receive GCM, with 20 um channels between them. The logic and
+# its RAM macros take the band above, and the ports its three outer edges.
+# The die is sized from the blocks (2 x 384 x 384 and 212 x 384 um) and a
+# band of 184 um, where the cells and RAM macros fill about half the rows.
 ifeq ($(DESIGN_NICKNAME),top_small)
-export DESIGN_NAME      = spk_top
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.55
-export PDN_TCL          = $(PNR_CONFIG_DIR)pdn_top.tcl
+export DESIGN_NAME         = spk_top
+export DIE_AREA            = 0 0 1024 570
+export CORE_AREA           = 1.08 1.08 1022.92 568.92
+export PLACE_DENSITY       = 0.55
+export PDN_TCL             = $(PNR_CONFIG_DIR)pdn_top.tcl
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)top_small_macros.tcl
+export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:0-400 -exclude right:0-400
+endif
+
+# The tree is not balanced against the trees inside the blocks. Balanced, it
+# reached the registers 830 ps late at WC and about half that at BC, and the
+# port clock, which has one latency for both corners, took that spread from
+# every port path.
+ifeq ($(DESIGN_NICKNAME),top_small)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+endif
+
+# The rest of the small build, unit by unit. Rows are filled to a third.
+# The RAM macros keep a halo of 4 um on every side, as in the small key
+# store, because with a halo on the pin side alone the receive stream
+# engine's register files were placed with their pins against the straps,
+# and 214 violations were left after routing. The port clock has one latency
+# for both corners, so every input that meets a register directly wants
+# about 90 ps of hold buffers, which took more than the half of the cell
+# count that the hold hook allows by default in the receive router.
+PNR_UNIT_LAYOUTS = rx_parser rx_router rx_stream tx_stream dma mmio cfg tdi apb msix_err doe
+
+ifneq ($(filter $(PNR_UNIT_LAYOUTS),$(DESIGN_NICKNAME)),)
+export CORE_UTILIZATION    = 35
+export PLACE_DENSITY       = 0.60
+export MACRO_PLACE_HALO    = 4 4
+export RTLMP_ARGS          = -halo_width 4 -halo_height 4 -use_full_halo -target_util $(PLACE_DENSITY)
+export HOLD_BUFFER_PERCENT = 100
 endif
 
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)

@@ -126,6 +126,28 @@ def summarize(folder):
     return lines, misses
 
 
+def synth_summary(folder):
+    lines = [f"synthesis {folder.name}"]
+    misses = []
+    synth = read_status(folder / "synth" / "status")
+    lines.append(f"  synthesis         exit {synth}")
+    if synth != "0":
+        misses.append(f"synthesis exit {synth}")
+        return lines, misses
+    cells = None
+    for line in read_text(folder / "synth" / "results.rpt").splitlines():
+        if line.startswith("cells "):
+            cells = line.split()[1]
+    if cells is None:
+        raise Miss(f"no cell count in {folder / 'synth' / 'results.rpt'}")
+    lines.append(f"  cells             {cells}")
+    status = read_status(folder / "eq" / "synth" / "status")
+    lines.append(f"  equivalence synth exit {status}")
+    if status != "0":
+        misses.append(f"equivalence check exit {status}")
+    return lines, misses
+
+
 def gate_summary(path):
     name = path.name.removesuffix(".status")
     try:
@@ -140,10 +162,13 @@ def gate_summary(path):
 def main(arguments):
     gates = []
     folders = []
+    synths = []
     while arguments:
         word = arguments.pop(0)
         if word == "--gate":
             gates.append(Path(arguments.pop(0)))
+        elif word == "--synth":
+            synths.append(Path(arguments.pop(0)))
         else:
             folders.append(word)
 
@@ -154,6 +179,14 @@ def main(arguments):
             lines, misses = summarize(folder)
         except Miss as error:
             lines, misses = [f"layout {folder.name}"], [str(error)]
+        print("\n".join(lines))
+        print("  result            " + ("pass" if not misses else "FAIL: " + "; ".join(misses)))
+        failed = failed or bool(misses)
+    for folder in synths:
+        try:
+            lines, misses = synth_summary(folder)
+        except Miss as error:
+            lines, misses = [f"synthesis {folder.name}"], [str(error)]
         print("\n".join(lines))
         print("  result            " + ("pass" if not misses else "FAIL: " + "; ".join(misses)))
         failed = failed or bool(misses)

@@ -10,8 +10,14 @@ if {[info exists ::env(HOLD_SLACK_MARGIN)]} {
   set hold_margin $::env(HOLD_SLACK_MARGIN)
 }
 
+# Buffers that the repair may add, as a share of the cells
+set hold_buffers 50
+if {[info exists ::env(HOLD_BUFFER_PERCENT)]} {
+  set hold_buffers $::env(HOLD_BUFFER_PERCENT)
+}
+
 if {[worst_slack -min] < $hold_margin} {
-  repair_timing -hold -hold_margin $hold_margin -max_buffer_percent 50 -verbose
+  repair_timing -hold -hold_margin $hold_margin -max_buffer_percent $hold_buffers -verbose
   detailed_placement
   check_placement -verbose
 }
