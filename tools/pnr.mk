@@ -4,7 +4,7 @@
 
 PNR_DIR     ?= syn/pnr
 PNR_BUILD   ?= $(BUILD_DIR)/pnr
-PNR_CORES   ?= 2
+PNR_CORES   ?= $(CORES)
 PNR_TIMEOUT ?= 7200
 EQ_TIMEOUT  ?= 1800
 LAYPNR_EXE  ?= $(shell command -v $(LAYPNR))
@@ -16,19 +16,32 @@ LAYPNR_EXE  ?= $(shell command -v $(LAYPNR))
 # laid out whole at the small build's size, once for each direction, since
 # the receive GCM hashes its input two cycles early. The small key store and
 # both GCMs are the hard macros of the small top.
+#
+# The whole small top does not meet its clock on these blocks (README), so
+# make pnr lays out the rest of the small build unit by unit, each unit at the
+# small build's parameters. The small top itself is laid out by name only
+# (make pnr-top_small). top_units is the small top synthesized with every
+# unit and block as a box, the glue that joins the laid out netlists in the
+# gate-level checks.
 PNR_MACRO_LAYOUTS := gcm gcm_rx key_store_small
-PNR_LAYOUTS       := key_store $(PNR_MACRO_LAYOUTS) top_small
+PNR_UNIT_LAYOUTS  := rx_parser rx_router rx_stream tx_stream dma mmio cfg tdi apb msix_err doe
+PNR_LAYOUTS       := key_store $(PNR_MACRO_LAYOUTS) $(PNR_UNIT_LAYOUTS)
+PNR_SYNTH_ONLY    := top_units
+PNR_ALL_LAYOUTS   := $(PNR_LAYOUTS) top_small $(PNR_SYNTH_ONLY)
 
 PNR_TOP_key_store       := spk_key_store
 PNR_TOP_gcm             := spk_gcm
 PNR_TOP_gcm_rx          := spk_gcm
 PNR_TOP_key_store_small := spk_key_store
 PNR_TOP_top_small       := spk_top
+PNR_TOP_top_units       := spk_top
+$(foreach unit,$(PNR_UNIT_LAYOUTS),$(eval PNR_TOP_$(unit) := spk_$(unit)))
 
 PNR_PARAMS_gcm    := HASH_INPUT=0
 PNR_PARAMS_gcm_rx := HASH_INPUT=1
 
 PNR_BLACKBOXES_top_small := spk_gcm spk_key_store
+PNR_BLACKBOXES_top_units := spk_gcm spk_key_store $(addprefix spk_,$(PNR_UNIT_LAYOUTS))
 
 # The whole GCM does not fit one equivalence job in the machine's memory, so
 # its AES rounds and GF(2^128) multiplier parts are kept as modules through
@@ -40,21 +53,43 @@ PNR_UNITS_gcm_rx := $(PNR_UNITS_gcm)
 PNR_INSTANCE_gcm             := u_gcm_tx
 PNR_INSTANCE_gcm_rx          := u_gcm_rx
 PNR_INSTANCE_key_store_small := u_key_store
+$(foreach unit,$(PNR_UNIT_LAYOUTS),$(eval PNR_INSTANCE_$(unit) := u_$(unit)))
 
 PNR_DEFINES_key_store       := SPK_MACROS
 PNR_DEFINES_gcm             := SPK_MACROS SPK_SMALL
 PNR_DEFINES_gcm_rx          := SPK_MACROS SPK_SMALL
 PNR_DEFINES_key_store_small := SPK_MACROS SPK_SMALL
 PNR_DEFINES_top_small       := SPK_MACROS SPK_SMALL
+PNR_DEFINES_top_units       := SPK_MACROS SPK_SMALL
+$(foreach unit,$(PNR_UNIT_LAYOUTS),$(eval PNR_DEFINES_$(unit) := SPK_MACROS SPK_SMALL))
 
 PNR_SOURCES_key_store        = $(SYN_UNIT_SOURCES)
 PNR_SOURCES_gcm              = $(SYN_UNIT_SOURCES)
 PNR_SOURCES_gcm_rx           = $(SYN_UNIT_SOURCES)
 PNR_SOURCES_key_store_small  = $(SYN_UNIT_SOURCES)
 PNR_SOURCES_top_small        = $(filter-out +incdir+% +define+%,$(shell cat $(FILELIST_small)))
+PNR_SOURCES_top_units        = $(PNR_SOURCES_top_small)
+$(foreach unit,$(PNR_UNIT_LAYOUTS),$(eval PNR_SOURCES_$(unit) = $$(SYN_UNIT_SOURCES)))
 
-PNR_SYN_DEPS  := $(SYN_UNIT_SOURCES) $(wildcard $(RTL_DIR)/*.vh) $(PNR_DIR)/spk_pnr.sdc tools/pnr.mk
-PNR_FLOW_DEPS := $(PNR_DIR)/config.mk $(wildcard $(PNR_DIR)/*.tcl) tools/pnr_align.tcl
+# Each layout is made again only when the RTL of its own hierarchy changes,
+# because a layout of the small top's blocks takes most of an hour. A change
+# of this file or of the layout settings of one layout takes make pnr-clean.
+PNR_RTL_gcm       := $(wildcard $(addprefix $(RTL_DIR)/,spk_gcm*.v spk_aes_*.v spk_gf128_*.v spk_ram_*.v))
+PNR_RTL_key_store := $(wildcard $(addprefix $(RTL_DIR)/,spk_key_*.v spk_ram_*.v))
+
+PNR_SYN_DEPS_key_store       := $(PNR_RTL_key_store)
+PNR_SYN_DEPS_key_store_small := $(PNR_RTL_key_store)
+PNR_SYN_DEPS_gcm             := $(PNR_RTL_gcm)
+PNR_SYN_DEPS_gcm_rx          := $(PNR_RTL_gcm)
+PNR_SYN_DEPS_top_small       := $(SYN_UNIT_SOURCES) $(FILELIST_small)
+PNR_SYN_DEPS_top_units       := $(SYN_UNIT_SOURCES) $(FILELIST_small)
+$(foreach unit,$(PNR_UNIT_LAYOUTS),$(eval PNR_SYN_DEPS_$(unit) := $(SYN_UNIT_SOURCES)))
+
+PNR_SYN_DEPS  := $(wildcard $(RTL_DIR)/*.vh) $(PNR_DIR)/spk_pnr.sdc
+PNR_FLOW_DEPS := $(PNR_DIR)/config.mk $(PNR_DIR)/time_resets.tcl $(PNR_DIR)/repair_hold.tcl \
+                 $(PNR_DIR)/corner_report.tcl tools/pnr_align.tcl
+PNR_FLOW_DEPS_top_small := $(PNR_DIR)/pdn_top.tcl $(wildcard $(PNR_DIR)/top_small*)
+$(foreach layout,$(PNR_MACRO_LAYOUTS),$(eval PNR_FLOW_DEPS_$(layout) := $(PNR_DIR)/block_pins.tcl))
 
 # ----------------------------------------------------------------------------
 # Names of the hard macros
@@ -69,17 +104,34 @@ pnr_box_script = \
   "read_rtl -top $(PNR_TOP_top_small) -include $(RTL_DIR) $(addprefix -define ,$(PNR_DEFINES_top_small)) -boxes_by_parameters $(addprefix -blackbox ,$(PNR_BLACKBOXES_top_small)) $(PNR_SOURCES_top_small)" \
   "write_reference $(PNR_BOXES)/ref.v"
 
-$(PNR_BOXES)/names: $(PNR_SYN_DEPS) $(FILELIST_small)
-	@rm -rf $(PNR_BOXES) && mkdir -p $(PNR_BOXES)
+# The names are written again only when they change, so a change of the
+# top's RTL leaves the macro layouts as they are.
+$(PNR_BOXES)/names: $(PNR_SYN_DEPS) $(SYN_UNIT_SOURCES) $(FILELIST_small)
+	@mkdir -p $(PNR_BOXES) && rm -f $(PNR_BOXES)/ref.v $@.new
 	@$(GATESYN) -e $(call pnr_box_script) > $(PNR_BOXES)/ref.log 2>&1 || { tail -20 $(PNR_BOXES)/ref.log; exit 1; }
 	@sed -n 's/^ *\([A-Za-z0-9_]*__[0-9a-f]*\) \(u_[A-Za-z0-9_]*\) (.*/\2 \1/p' $(PNR_BOXES)/ref.v > $@.new
 	@for instance in $(foreach layout,$(PNR_MACRO_LAYOUTS),$(PNR_INSTANCE_$(layout))); do \
 	  grep -q "^$$instance " $@.new || { echo "no box for $$instance in $(PNR_BOXES)/ref.v"; exit 1; }; \
 	done
-	@mv $@.new $@
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+
+# The units take their box names from the reference of top_units, written
+# again only when they change. A unit without parameters keeps its name.
+PNR_UNIT_BOXES := $(PNR_BUILD)/top_units/names
+
+$(PNR_UNIT_BOXES): $(PNR_BUILD)/top_units/synth/status
+	@rm -f $@.new
+	@test "$$(cat $<)" = 0 || { echo "pnr synth top_units: no reference"; exit 1; }
+	@sed -n 's/^ *\(spk_[A-Za-z0-9_]*\) \(u_[A-Za-z0-9_]*\) (.*/\2 \1/p' $(PNR_BUILD)/top_units/synth/ref.v > $@.new
+	@for instance in $(foreach layout,$(PNR_MACRO_LAYOUTS) $(PNR_UNIT_LAYOUTS),$(PNR_INSTANCE_$(layout))); do \
+	  grep -q "^$$instance " $@.new || { echo "no box for $$instance in $(PNR_BUILD)/top_units/synth/ref.v"; exit 1; }; \
+	done
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+
+PNR_NAMES = $(if $(filter $(PNR_UNIT_LAYOUTS),$(1)),$(PNR_UNIT_BOXES),$(PNR_BOXES)/names)
 
 # $(1) layout
-pnr_design_name = $(if $(PNR_INSTANCE_$(1)),$$(sed -n 's/^$(PNR_INSTANCE_$(1)) //p' $(PNR_BOXES)/names),$(PNR_TOP_$(1)))
+pnr_design_name = $(if $(PNR_INSTANCE_$(1)),$$(sed -n 's/^$(PNR_INSTANCE_$(1)) //p' $(call PNR_NAMES,$(1))),$(PNR_TOP_$(1)))
 
 # The netlist of a macro layout under its box name
 # $(1) layout, $(2) synthesis folder
@@ -285,29 +337,29 @@ space := $(subst ,, )
 # ----------------------------------------------------------------------------
 # Gate level
 # ----------------------------------------------------------------------------
-# The synthesized netlist of the small top with the netlists of its macros,
-# on the platform's cell models and the RAM macro models. Cell delays and
-# timing checks are off, so the netlist runs as a zero-delay model from
-# unknown register values.
-PNR_GATE_CELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-PNR_GATE_NETLISTS  := $(PNR_BUILD)/top_small/synth/netlist.v \
-                      $(foreach layout,$(PNR_MACRO_LAYOUTS),$(PNR_BUILD)/$(layout)/synth/named.v)
-PNR_GATE_FILES     := $(PNR_GATE_NETLISTS) $(SYN_DIR)/spk_ram_models_asap7.v \
-                      $(wildcard $(PNR_GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(PNR_GATE_CELL_DIR)/empty.v
-PNR_GATE_DEPS      := $(PNR_BUILD)/top_small/synth/status \
-                      $(foreach layout,$(PNR_MACRO_LAYOUTS),$(PNR_BUILD)/$(layout)/synth/named.v)
+# The laid out netlists of the units and blocks, joined by the glue of
+# top_units, on the platform's cell models and the RAM macro models. Cell
+# delays and timing checks are off, so the netlist runs as a zero-delay model
+# from unknown register values.
+PNR_GATE_CELL_DIR   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+PNR_GATE_CELLS      := $(SYN_DIR)/spk_ram_models_asap7.v \
+                       $(wildcard $(PNR_GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(PNR_GATE_CELL_DIR)/empty.v
+PNR_GATE_UNITS      := $(foreach layout,$(PNR_UNIT_LAYOUTS),$(PNR_BUILD)/$(layout)/synth/named.v)
+PNR_GATE_BLOCKS     := $(foreach layout,$(PNR_MACRO_LAYOUTS),$(PNR_BUILD)/$(layout)/synth/named.v)
+PNR_GATE_NETLISTS   := $(PNR_BUILD)/top_units/synth/netlist.v $(PNR_GATE_UNITS) $(PNR_GATE_BLOCKS)
+PNR_GATE_FILES      := $(PNR_GATE_NETLISTS) $(PNR_GATE_CELLS)
+PNR_GATE_DEPS       := $(PNR_BUILD)/top_units/synth/status $(PNR_GATE_UNITS) $(PNR_GATE_BLOCKS)
 
-# The small top's netlist alone, with its blocks as RTL behind their box
-# names. The stream test runs on it, because the whole netlist under the
+# The units' netlists with the GCMs and the key store as RTL behind their box
+# names. The stream test runs on them, because the whole netlist under the
 # testbench's model bridge needs more memory than the machine has.
-PNR_GATE_SHIMS     := $(PNR_BUILD)/top_small/synth/box_shims.v
-PNR_GATE_TOP_FILES := $(PNR_BUILD)/top_small/synth/netlist.v $(PNR_GATE_SHIMS) \
-                      $(filter-out %/spk_top.v,$(SYN_UNIT_SOURCES)) $(SYN_DIR)/spk_ram_models_asap7.v \
-                      $(wildcard $(PNR_GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(PNR_GATE_CELL_DIR)/empty.v
-PNR_GATE_TOP_DEPS  := $(PNR_BUILD)/top_small/synth/status $(PNR_GATE_SHIMS)
+PNR_GATE_SHIMS      := $(PNR_BUILD)/top_units/synth/box_shims.v
+PNR_GATE_TOP_FILES  := $(PNR_BUILD)/top_units/synth/netlist.v $(PNR_GATE_UNITS) $(PNR_GATE_SHIMS) \
+                       $(filter-out %/spk_top.v,$(SYN_UNIT_SOURCES)) $(PNR_GATE_CELLS)
+PNR_GATE_TOP_DEPS   := $(PNR_BUILD)/top_units/synth/status $(PNR_GATE_UNITS) $(PNR_GATE_SHIMS)
 
-$(PNR_GATE_SHIMS): $(PNR_BUILD)/top_small/synth/status $(PNR_DIR)/box_shims.py
-	$(PYTHON) $(PNR_DIR)/box_shims.py $(PNR_BUILD)/top_small/synth/ref.v.boxes $@
+$(PNR_GATE_SHIMS): $(PNR_BUILD)/top_units/synth/status $(PNR_DIR)/box_shims.py
+	$(PYTHON) $(PNR_DIR)/box_shims.py $(PNR_BUILD)/top_units/synth/ref.v.boxes $@ $(PNR_BLACKBOXES_top_small)
 PNR_GATE_SIM_FLAGS := -nospecify --timescale 1ns/1ps
 
 # Exit status of each gate-level test (dv/top/top.mk)
@@ -317,40 +369,48 @@ PNR_GATE_STATUS := $(foreach test,$(PNR_GATE_TESTS),$(BUILD_DIR)/top/gate/$(test
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: pnr pnr-report pnr-clean $(addprefix pnr-,$(PNR_LAYOUTS))
+.PHONY: pnr pnr-report pnr-clean $(addprefix pnr-,$(PNR_LAYOUTS) top_small)
 
 # Each layout takes PNR_CORES cores, so the layouts run one at a time. A
 # failed step leaves its status for the report, so every layout is run
 # before make pnr fails.
 .NOTPARALLEL: pnr
 
-pnr: $(addprefix $(PNR_BUILD)/,$(addsuffix /eq/status,$(PNR_LAYOUTS))) $(PNR_GATE_STATUS)
-	$(PYTHON) $(PNR_DIR)/pnr_report.py $(addprefix --gate ,$(PNR_GATE_STATUS)) $(addprefix $(PNR_BUILD)/,$(PNR_LAYOUTS))
+PNR_REPORT_ARGS = $(addprefix --gate ,$(PNR_GATE_STATUS)) $(addprefix --synth ,$(addprefix $(PNR_BUILD)/,$(PNR_SYNTH_ONLY))) \
+                  $(addprefix $(PNR_BUILD)/,$(PNR_LAYOUTS))
 
-$(addprefix pnr-,$(PNR_LAYOUTS)): pnr-%: $(PNR_BUILD)/%/eq/status
+pnr: $(addprefix $(PNR_BUILD)/,$(addsuffix /eq/status,$(PNR_LAYOUTS))) \
+     $(addprefix $(PNR_BUILD)/,$(addsuffix /eq/synth/status,$(PNR_SYNTH_ONLY))) $(PNR_GATE_STATUS)
+	$(PYTHON) $(PNR_DIR)/pnr_report.py $(PNR_REPORT_ARGS)
+
+$(addprefix pnr-,$(PNR_LAYOUTS) top_small): pnr-%: $(PNR_BUILD)/%/eq/status
 	$(PYTHON) $(PNR_DIR)/pnr_report.py $(PNR_BUILD)/$*
 
 pnr-report:
-	$(PYTHON) $(PNR_DIR)/pnr_report.py $(addprefix --gate ,$(PNR_GATE_STATUS)) $(addprefix $(PNR_BUILD)/,$(PNR_LAYOUTS))
+	$(PYTHON) $(PNR_DIR)/pnr_report.py $(PNR_REPORT_ARGS)
 
-$(addprefix $(PNR_BUILD)/,$(addsuffix /synth/status,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/synth/status: $(PNR_SYN_DEPS)
+$(foreach layout,$(PNR_ALL_LAYOUTS),$(eval $(PNR_BUILD)/$(layout)/synth/status: $(PNR_SYN_DEPS_$(layout))))
+$(foreach layout,$(PNR_ALL_LAYOUTS),$(eval $(PNR_BUILD)/$(layout)/flow/status: $(PNR_FLOW_DEPS_$(layout))))
+$(foreach layout,$(PNR_ALL_LAYOUTS),$(eval $(PNR_BUILD)/$(layout)/synth/named.v: $(call PNR_NAMES,$(layout))))
+
+$(addprefix $(PNR_BUILD)/,$(addsuffix /synth/status,$(PNR_ALL_LAYOUTS))): $(PNR_BUILD)/%/synth/status: $(PNR_SYN_DEPS)
 	@$(call pnr_syn_run,$*,$(PNR_BUILD)/$*/synth)
 
-$(addprefix $(PNR_BUILD)/,$(addsuffix /synth/named.v,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/synth/named.v: $(PNR_BUILD)/%/synth/status $(PNR_BOXES)/names
+$(addprefix $(PNR_BUILD)/,$(addsuffix /synth/named.v,$(PNR_ALL_LAYOUTS))): $(PNR_BUILD)/%/synth/named.v: $(PNR_BUILD)/%/synth/status
 	@rm -f $@ $(PNR_BUILD)/$*/synth/design_name
 	@{ test "$$(cat $(PNR_BUILD)/$*/synth/status)" = 0 && $(call pnr_name_run,$*,$(PNR_BUILD)/$*/synth); } || \
 	  { echo "pnr synth $*: no netlist"; touch $@; }
 
-$(addprefix $(PNR_BUILD)/,$(addsuffix /flow/status,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/flow/status: $(PNR_BUILD)/%/synth/named.v $(PNR_FLOW_DEPS)
+$(addprefix $(PNR_BUILD)/,$(addsuffix /flow/status,$(PNR_LAYOUTS) top_small)): $(PNR_BUILD)/%/flow/status: $(PNR_BUILD)/%/synth/named.v $(PNR_FLOW_DEPS)
 	@$(call pnr_flow_run,$*,$(PNR_BUILD)/$*)
 
 # The small top is laid out on the abstracts of its macros
 $(PNR_BUILD)/top_small/flow/status: $(addprefix $(PNR_BUILD)/,$(addsuffix /flow/status,$(PNR_MACRO_LAYOUTS)))
 
-$(addprefix $(PNR_BUILD)/,$(addsuffix /eq/synth/status,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/eq/synth/status: $(PNR_BUILD)/%/synth/named.v
+$(addprefix $(PNR_BUILD)/,$(addsuffix /eq/synth/status,$(PNR_ALL_LAYOUTS))): $(PNR_BUILD)/%/eq/synth/status: $(PNR_BUILD)/%/synth/named.v
 	@$(call pnr_eq_synth_run,$*,$(PNR_BUILD)/$*)
 
-$(addprefix $(PNR_BUILD)/,$(addsuffix /eq/status,$(PNR_LAYOUTS))): $(PNR_BUILD)/%/eq/status: $(PNR_BUILD)/%/flow/status $(PNR_BUILD)/%/eq/synth/status
+$(addprefix $(PNR_BUILD)/,$(addsuffix /eq/status,$(PNR_LAYOUTS) top_small)): $(PNR_BUILD)/%/eq/status: $(PNR_BUILD)/%/flow/status $(PNR_BUILD)/%/eq/synth/status
 	@$(call pnr_eq_run,$*,$(PNR_BUILD)/$*)
 
 pnr-clean:
