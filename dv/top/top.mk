@@ -330,9 +330,9 @@ $(foreach case,$(TOP_SIM_CASES),$(eval $(call top_sim_case,$(subst :, ,$(case)))
 # ----------------------------------------------------------------------------
 # The laid out netlists of the small build's units from make pnr, joined by
 # the small top's glue, run the stream test, with the GCMs and the key store
-# as RTL, and the reset check, with their netlists too. The unit checkers bind to modules that the netlist no longer
-# has, so only the port checker is bound. Each run leaves its exit
-# status for the layout report.
+# as RTL, and the reset check, with their netlists too. The unit checkers
+# bind to modules that the netlists no longer have, so only the port checker
+# is bound. Each run leaves its exit status for the layout report.
 TOP_GATE_DIR      := $(TOP_BUILD)/gate
 TOP_GATE_TB_FILES := $(TOP_DIR)/spk_tb_pkg.sv $(TOP_DIR)/spk_tb_link.sv $(TOP_DIR)/spk_tb_mmio.sv \
                      $(TOP_DIR)/spk_tb_dma.sv $(TOP_DIR)/spk_tb_apb.sv $(TOP_DIR)/tb_spk_top.sv \
