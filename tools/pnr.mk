@@ -355,7 +355,7 @@ PNR_GATE_DEPS       := $(PNR_BUILD)/top_units/synth/status $(PNR_GATE_UNITS) $(P
 # testbench's model bridge needs more memory than the machine has.
 PNR_GATE_SHIMS      := $(PNR_BUILD)/top_units/synth/box_shims.v
 PNR_GATE_TOP_FILES  := $(PNR_BUILD)/top_units/synth/netlist.v $(PNR_GATE_UNITS) $(PNR_GATE_SHIMS) \
-                       $(filter-out %/spk_top.v,$(SYN_UNIT_SOURCES)) $(PNR_GATE_CELLS)
+                       $(sort $(PNR_RTL_gcm) $(PNR_RTL_key_store)) $(PNR_GATE_CELLS)
 PNR_GATE_TOP_DEPS   := $(PNR_BUILD)/top_units/synth/status $(PNR_GATE_UNITS) $(PNR_GATE_SHIMS)
 
 $(PNR_GATE_SHIMS): $(PNR_BUILD)/top_units/synth/status $(PNR_DIR)/box_shims.py
