@@ -67,29 +67,20 @@ export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)top_small_macros.tcl
 export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:0-400 -exclude right:0-400
 endif
 
-# The tree is not balanced against the trees inside the blocks. Balanced, it
-# reached the registers 830 ps late at WC and about half that at BC, and the
-# port clock, which has one latency for both corners, took that spread from
-# every port path.
-ifeq ($(DESIGN_NICKNAME),top_small)
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
-endif
-
-# The rest of the small build, unit by unit. Rows are filled to a third.
-# The RAM macros keep a halo of 4 um on every side, as in the small key
-# store, because with a halo on the pin side alone the receive stream
-# engine's register files were placed with their pins against the straps,
-# and 214 violations were left after routing. The port clock has one latency
-# for both corners, so every input that meets a register directly wants
-# about 90 ps of hold buffers, which took more than the half of the cell
-# count that the hold hook allows by default in the receive router.
+# The rest of the small build, unit by unit. Rows are filled to a quarter.
+# The RAM macros keep the GCM's halo of 10 um. With 4 um the receive stream
+# engine's register files stood in rows 8 um apart with their pins facing,
+# and routing left 214 violations between them (1,243 with the halo on every
+# side). The port clock has one latency for both corners, so every input
+# that meets a register directly wants about 90 ps of hold buffers, which
+# took more than the half of the cell count that the hold hook allows by
+# default in the receive router.
 PNR_UNIT_LAYOUTS = rx_parser rx_router rx_stream tx_stream dma mmio cfg tdi apb msix_err doe
 
 ifneq ($(filter $(PNR_UNIT_LAYOUTS),$(DESIGN_NICKNAME)),)
-export CORE_UTILIZATION    = 35
+export CORE_UTILIZATION    = 25
 export PLACE_DENSITY       = 0.60
-export MACRO_PLACE_HALO    = 4 4
-export RTLMP_ARGS          = -halo_width 4 -halo_height 4 -use_full_halo -target_util $(PLACE_DENSITY)
+export MACRO_PLACE_HALO    = 10 10
 export HOLD_BUFFER_PERCENT = 100
 endif
 
