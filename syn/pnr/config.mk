@@ -84,6 +84,13 @@ export MACRO_PLACE_HALO    = 10 10
 export HOLD_BUFFER_PERCENT = 100
 endif
 
+# The receive stream engine's eight register files of 128 by 64 bits left
+# 352 to 1,387 violations at their pins in a core filled to a quarter, with
+# halos of 4 to 20 um, and none in a core filled to 15%.
+ifeq ($(DESIGN_NICKNAME),rx_stream)
+export CORE_UTILIZATION = 15
+endif
+
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE      = $(PNR_CONFIG_DIR)spk_pnr.sdc
 
