@@ -146,6 +146,7 @@ module spk_dma_tags #(
   reg     [   CNT_W-1:0] pending_reg                                        [0:TAG_N-1];
   reg                    failed_reg                                         [0:TAG_N-1];
   reg                    closed_reg                                         [0:TAG_N-1];
+  reg                    none_owed_reg                                      [0:TAG_N-1];
   reg                    released_reg                                       [0:TAG_N-1];
   reg                    sent_reg                                           [0:TAG_N-1];
   reg     [         2:0] age_reg                                            [0:TAG_N-1];
@@ -220,6 +221,13 @@ module spk_dma_tags #(
   wire lk_status_wait = lk_match && !lk_sc && cl_stream_valid;
   wire ce_match = ce_valid && status_wait_reg[ce_tag] && (func_reg[ce_tag] == ce_func) &&
       prot_valid_reg[ce_tag] && (prot_stream_reg[ce_tag] == ce_stream);
+
+  // A read ended by an error status no longer matches, but completions that
+  // still name it are dropped quietly until its tag retires. The reads owed
+  // no completion are flagged rather than the ended ones, because that flag
+  // is set away from the lookup and adds no load to the end of a read.
+  wire lk_after_end = cl_valid && (lk_state == ST_LIVE) && closed_reg[cl_tag] &&
+      !none_owed_reg[cl_tag] && lk_func_ok && lk_prot_ok;
   wire [CNT_W-1:0] lk_rows = cl_len_dw[DW_SHIFT+CNT_W-1:DW_SHIFT];
   wire [LEFT_W-1:0] lk_dws = cl_len_dw[LEFT_W-1:0];
   wire [6:0] lk_step = {cl_len_dw[4:0], 2'b00};
@@ -234,7 +242,7 @@ module spk_dma_tags #(
     end else begin
       cl_hit   <= lk_claim;
       cl_match <= lk_match;
-      cl_quiet <= lk_match && lk_orphan;
+      cl_quiet <= (lk_match && lk_orphan) || lk_after_end;
       cl_row  <= {cl_tag, lk_claimed};
       cl_rows <= lk_rows;
     end
@@ -478,6 +486,15 @@ module spk_dma_tags #(
         if (ev_fail[t] || ev_link[t]) begin
           failed_reg[t] <= 1'b1;
         end
+      end
+
+      // no completion owed: MRd not sent, dropped or cut off by a link reset
+      if (rst) begin
+        none_owed_reg[t] <= 1'b0;
+      end else if (ev_alloc[t]) begin
+        none_owed_reg[t] <= alloc_fail;
+      end else if (ev_drop[t] || ev_link[t]) begin
+        none_owed_reg[t] <= 1'b1;
       end
 
       if (rst || ev_alloc[t] || link_reset) begin

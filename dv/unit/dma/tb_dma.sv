@@ -906,6 +906,8 @@ module tb_dma;
     bit fail;
     bit garbage;
     int pseq;
+    int want_match;
+    int want_quiet;
   } look_t;
 
   typedef struct {
@@ -959,10 +961,36 @@ module tb_dma;
     longint unsigned addr;
     int bytes;
     logic [2:0] status;
+    int want_match;
+    int want_quiet;
   } early_t;
 
   early_t early_q[$];
   int early_n = 0;
+
+  // One lookup of a case, with its expected match and quiet flags. A flag
+  // expected as -1 is not checked.
+  task automatic push_early(input int t, input int f, input bit pv, input int ps,
+                            input longint unsigned a, input int bytes, input logic [2:0] status,
+                            input int want_match, input int want_quiet);
+    early_t e;
+    e.tag = t;
+    e.func = f;
+    e.pv = pv;
+    e.ps = ps;
+    e.addr = a;
+    e.bytes = bytes;
+    e.status = status;
+    e.want_match = want_match;
+    e.want_quiet = want_quiet;
+    early_q.push_back(e);
+  endtask
+
+  // lookups of a case and their results
+  task automatic wait_early(input int n0, input int n);
+    while (early_n - n0 < n) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
 
   function automatic look_t make_look(input int ri);
     look_t l;
@@ -981,6 +1009,8 @@ module tb_dma;
     l.poisoned = 0;
     l.garbage = l.fail;
     l.pseq = p_rx_seq;
+    l.want_match = -1;
+    l.want_quiet = -1;
     return l;
   endfunction
 
@@ -1024,6 +1054,10 @@ module tb_dma;
         if (l.ri >= 0 && l.expect_hit == 1 && (!cl_match || cl_quiet) &&
             !if_fence[req[l.ri].func])
           error("match and quiet flags of a hit");
+        if (l.want_match >= 0 && cl_match != l.want_match[0])
+          error($sformatf("cl_match %0d, expected %0d", cl_match, l.want_match));
+        if (l.want_quiet >= 0 && cl_quiet != l.want_quiet[0])
+          error($sformatf("cl_quiet %0d, expected %0d", cl_quiet, l.want_quiet));
         if (l.expect_hit == 0 && cl_hit)
           error($sformatf("lookup hit, expected none (req %0d)", l.ri));
         // the lookup sees a fence raised in the cycle after it was sent
@@ -1068,6 +1102,8 @@ module tb_dma;
         now.fail = 0;
         now.garbage = 0;
         now.pseq = p_rx_seq;
+        now.want_match = e.want_match;
+        now.want_quiet = e.want_quiet;
         cl_valid <= 1'b1;
         cl_tag <= e.tag[TAG_W-1:0];
         cl_func <= e.func[FUNC_W-1:0];
@@ -1635,6 +1671,8 @@ module tb_dma;
       e.ps = if_stream[STREAM_W*f+:STREAM_W];
       e.addr = a;
       e.bytes = bytes;
+      e.want_match = 0;
+      e.want_quiet = 0;
       // a well-formed SC, then CA and UR, while ready stays low
       e.status = `SPK_CPL_SC;
       early_q.push_back(e);
@@ -1686,6 +1724,132 @@ module tb_dma;
     add_read(6, 5, 3, 0, 0);
     add_read(6, 5, 3, 0, 0);
     wait_idle(5000);
+    end_case();
+
+    // ------------------------------------------------------------------
+    // An error status ends a read, clear and on a stream, whose R beat waits
+    // behind an earlier read of the same AXI ID. The completions that still
+    // name the read are dropped quietly until its tag retires, those that name
+    // no read are unexpected, and after the retirement every one of them is
+    // unexpected.
+    begin_case("completion_after_status_end");
+    defaults();
+    wait_idle(5000);
+    for (int i = 0; i < 8; i++) begin
+      automatic logic [2:0] status = (i % 4 == 0) ? `SPK_CPL_UR : (i % 4 == 1) ? `SPK_CPL_CA :
+          (i % 4 == 2) ? `SPK_CPL_CRS : 3'b011;
+      automatic int f = 2 * (i % 4) + i / 4;
+      automatic int other = (f + 2) % FUNC_USED;
+      automatic bit pv = if_bound[f];
+      automatic int ps = if_stream[STREAM_W*f+:STREAM_W];
+      automatic int bi = next_req;
+      automatic int ri = next_req + 1;
+      automatic int e0 = r_slverr;
+      automatic int waited = 0;
+      automatic int n0;
+      automatic int n;
+      automatic int t;
+      automatic longint unsigned a;
+      automatic int bytes;
+      mode_plan.push_back(M_HOLD);
+      mode_plan.push_back(M_HOLD);
+      add_read(12, f, 1, 0, 0);
+      add_read(12, f, 1, 0, 0);
+      while (next_req <= ri) @(posedge clk);
+      t = req[ri].tag;
+      a = req[ri].addr;
+      bytes = req[ri].bytes;
+      mark_range(a, bytes, K_ERR);
+      repeat (4) @(posedge clk);
+
+      // the completion that ends the read
+      n0 = early_n;
+      n  = 1;
+      push_early(t, f, pv, ps, a, bytes, status, 1, 0);
+      // A stream read ends at the status verdict. A completion before that
+      // finds the read failed and is dropped quietly.
+      if (pv) begin
+        push_early(t, f, pv, ps, a, bytes, `SPK_CPL_SC, 1, 1);
+        n++;
+      end
+      wait_early(n0, n);
+      repeat (40) @(posedge clk);
+
+      // after the end, before the retirement
+      n0 = early_n;
+      push_early(t, f, pv, ps, a, bytes, `SPK_CPL_SC, 0, 1);
+      push_early(t, f, pv, ps, a, 4, `SPK_CPL_SC, 0, 1);
+      push_early(t, f, pv, ps, a, bytes, status, 0, 1);
+      push_early(t, f, pv, ps, a, bytes, `SPK_CPL_CA, 0, 1);
+      push_early(t, f, pv, ps, a, bytes, `SPK_CPL_CRS, 0, 1);
+      push_early(t, other, pv, ps, a, bytes, `SPK_CPL_SC, 0, 0);
+      push_early(t, other, pv, ps, a, bytes, `SPK_CPL_UR, 0, 0);
+      push_early(t, f, !pv, 0, a, bytes, `SPK_CPL_SC, 0, 0);
+      n = 8;
+      if (pv) begin
+        push_early(t, f, 1'b1, (ps + 1) % STREAM_N, a, bytes, `SPK_CPL_UR, 0, 0);
+        n++;
+      end
+      wait_early(n0, n);
+      if (!tag_busy[t]) error($sformatf("tag %0d retired before its R beat left", t));
+
+      // the earlier read completes, and the R beat leaves with SLVERR
+      req[bi].mode = M_NORMAL;
+      active_q.push_back(bi);
+      while ((tag_busy[t] || reads_open != 0) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (tag_busy[t]) error($sformatf("tag %0d not retired after its R beat", t));
+      if (reads_open != 0) error("reads still open");
+      if (r_slverr - e0 != bytes / BYTES) begin
+        error($sformatf("%0d SLVERR beats, expected %0d", r_slverr - e0, bytes / BYTES));
+      end
+
+      // after the retirement
+      n0 = early_n;
+      push_early(t, f, pv, ps, a, bytes, `SPK_CPL_SC, 0, 0);
+      push_early(t, f, pv, ps, a, bytes, status, 0, 0);
+      wait_early(n0, 2);
+      req[ri].active = 0;
+      // Stale status verdicts must not meet the next read of the same tag.
+      repeat (30) @(posedge clk);
+      wait_idle(5000);
+    end
+    end_case();
+
+    // ------------------------------------------------------------------
+    // A dropped MRd leaves no read to name, so its completions are
+    // unexpected, while an earlier read of the same AXI ID holds its R beat.
+    begin_case("completion_after_mrd_drop");
+    defaults();
+    wait_idle(5000);
+    for (int f = 2; f < 4; f++) begin
+      automatic bit pv = if_bound[f];
+      automatic int ps = if_stream[STREAM_W*f+:STREAM_W];
+      automatic int bi = next_req;
+      automatic int ri = next_req + 1;
+      automatic int waited = 0;
+      automatic int n0;
+      mode_plan.push_back(M_HOLD);
+      mode_plan.push_back(M_DROP);
+      add_read(13, f, 1, 0, 0);
+      add_read(13, f, 1, 0, 0);
+      while ((next_req <= ri || req[ri].active) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 2000) error("drop report not sent");
+      repeat (4) @(posedge clk);
+      n0 = early_n;
+      push_early(req[ri].tag, f, pv, ps, req[ri].addr, req[ri].bytes, `SPK_CPL_SC, 0, 0);
+      push_early(req[ri].tag, f, pv, ps, req[ri].addr, req[ri].bytes, `SPK_CPL_UR, 0, 0);
+      wait_early(n0, 2);
+      req[bi].mode = M_NORMAL;
+      active_q.push_back(bi);
+      repeat (30) @(posedge clk);
+      wait_idle(5000);
+    end
     end_case();
 
     // ------------------------------------------------------------------
