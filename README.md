@@ -238,8 +238,8 @@ The layouts and their figures are listed below.
 | spk_key_store, large build | 128,909 (65,341) | 92 | 46,279 in a 133,708 core (34.6%) | yes, 0 | +34.3 / +54.7 | +505.0 / +4.8 | equal | 347 s | `make pnr-key_store` |
 | spk_gcm, small build, transmit | 675,671 (135,738) | 46 | 80,468 in a 145,777 core (55.2%) | yes, 0 | +190.2 / +11.9 | +612.4 / +4.7 | equal, unit by unit | 2,288 s | `make pnr-gcm` |
 | spk_gcm, small build, receive | 669,582 (127,614) | 46 | 79,717 in a 145,777 core (54.7%) | yes, 0 | +210.4 / +1.2 | +623.2 / +3.2 | equal, unit by unit | 2,023 s | `make pnr-gcm_rx` |
-| spk_key_store, small build | 91,923 (31,048) | 138 | 19,699 in a 80,094 core (24.6%) | yes, 0 | +301.1 / +6.5 | +645.5 / +11.7 | equal | 197 s | `make pnr-key_store_small` |
-| spk_rx_parser, small build | 12,248 (7,045) | 0 | 1,343 in a 2,986 core (45.0%) | yes, 0 | +473.8 / +36.6 | +1004.9 / +16.8 | equal | 52 s | `make pnr-rx_parser` |
+| spk_key_store, small build | 91,923 (31,048) | 138 | 19,699 in an 80,094 core (24.6%) | yes, 0 | +301.1 / +6.5 | +645.5 / +11.7 | equal | 197 s | `make pnr-key_store_small` |
+| spk_rx_parser, small build | 12,248 (7,045) | 0 | 1,343 in a 2,986 core (45.0%) | yes, 0 | +473.8 / +36.6 | +1,004.9 / +16.8 | equal | 52 s | `make pnr-rx_parser` |
 | spk_rx_router, small build | 24,757 (15,073) | 0 | 2,787 in a 5,810 core (48.0%) | yes, 0 | +449.5 / +26.0 | +811.3 / +18.6 | equal | 66 s | `make pnr-rx_router` |
 | spk_rx_stream, small build | 132,671 (70,940) | 31 | 20,300 in a 88,932 core (22.8%) | yes, 0 | +143.9 / +22.4 | +586.8 / +10.4 | equal | 289 s | `make pnr-rx_stream` |
 | spk_tx_stream, small build | 169,693 (82,940) | 14 | 27,778 in a 79,335 core (35.0%) | yes, 0 | +31.3 / +26.2 | +530.0 / +14.8 | equal | 347 s | `make pnr-tx_stream` |
@@ -247,9 +247,9 @@ The layouts and their figures are listed below.
 | spk_mmio, small build | 42,821 (21,138) | 0 | 5,043 in a 12,567 core (40.1%) | yes, 0 | +307.4 / +36.4 | +729.8 / +16.6 | equal | 114 s | `make pnr-mmio` |
 | spk_cfg, small build | 10,944 (4,727) | 1 | 2,781 in a 9,312 core (29.9%) | yes, 0 | +290.7 / +83.5 | +703.4 / +14.5 | equal | 55 s | `make pnr-cfg` |
 | spk_tdi, small build | 3,607 (1,162) | 0 | 399 in a 1,148 core (34.7%) | yes, 0 | +734.0 / +31.9 | +953.5 / +18.2 | equal | 42 s | `make pnr-tdi` |
-| spk_apb, small build | 3,972 (2,125) | 0 | 451 in a 1,024 core (44.1%) | yes, 0 | +875.7 / +33.6 | +1021.3 / +16.9 | equal | 42 s | `make pnr-apb` |
+| spk_apb, small build | 3,972 (2,125) | 0 | 451 in a 1,024 core (44.1%) | yes, 0 | +875.7 / +33.6 | +1,021.3 / +16.9 | equal | 42 s | `make pnr-apb` |
 | spk_msix_err, small build | 45,249 (18,231) | 3 | 6,473 in a 19,584 core (33.1%) | yes, 0 | +278.4 / +35.0 | +783.2 / +17.1 | equal | 138 s | `make pnr-msix_err` |
-| spk_doe, small build | 2,199 (1,252) | 8 | 3,134 in a 11,728 core (26.7%) | yes, 0 | +988.9 / +20.5 | +1231.9 / +11.1 | equal | 42 s | `make pnr-doe` |
+| spk_doe, small build | 2,199 (1,252) | 8 | 3,134 in a 11,728 core (26.7%) | yes, 0 | +988.9 / +20.5 | +1,231.9 / +11.1 | equal | 42 s | `make pnr-doe` |
 
 The gate-level checks run the netlists that were laid out, joined by the
 glue netlist of the small top, in the event simulator from unknown register
@@ -330,7 +330,9 @@ Missed targets:
   the tree unbalanced against the blocks, reached −1,062 ps, and failed
   global routing after 119,555 hold buffers. Closing it needs port budgets
   for the blocks that match the paths through them, and a port clock for
-  each corner.
+  each corner. The unit layouts of `make pnr` time each unit's ports against
+  a fifth of the period on each side, so the paths between units and the
+  101 cells of the top's glue are not timed in a layout.
 
 Weaknesses found by tests, probes or reading the design:
 
