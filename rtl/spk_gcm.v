@@ -52,6 +52,7 @@ module spk_gcm #(
     output wire                        ks_h_rd_en,
     output wire [           KEY_W-1:0] ks_h_rd_key,
     input  wire [           8*128-1:0] ks_h_rd_data,
+    input  wire                        ks_rst,
     input  wire                        ks_gap_req,
     output wire                        ks_gap_grant
 );
@@ -146,9 +147,11 @@ module spk_gcm #(
   // --------------------------------------------------------------------------
   // Write-wave gap
   // --------------------------------------------------------------------------
-  // The grant cycle refuses descriptors, so no TLP starts in it.
+  // The grant cycle refuses descriptors, so no TLP starts in it. The grant
+  // follows the key store's own reset, because the key bank zeroizes every
+  // key while link_reset holds the datapath in reset.
   always @(posedge clk) begin
-    if (rst) begin
+    if (ks_rst) begin
       grant_reg <= 1'b0;
     end else begin
       grant_reg <= ks_gap_req && !grant_reg;

@@ -1299,6 +1299,7 @@ module spk_top #(
       .ks_h_rd_en        (rx_ks_h_rd_en),
       .ks_h_rd_key       (rx_ks_h_rd_key),
       .ks_h_rd_data      (rx_ks_h_rd_data),
+      .ks_rst            (rst),
       .ks_gap_req        (rx_ks_gap_req),
       .ks_gap_grant      (rx_ks_gap_grant)
   );
@@ -1344,6 +1345,7 @@ module spk_top #(
       .ks_h_rd_en        (tx_ks_h_rd_en),
       .ks_h_rd_key       (tx_ks_h_rd_key),
       .ks_h_rd_data      (tx_ks_h_rd_data),
+      .ks_rst            (rst),
       .ks_gap_req        (tx_ks_gap_req),
       .ks_gap_grant      (tx_ks_gap_grant)
   );

@@ -27,6 +27,8 @@ module tb_gcm;
   logic rst_init = 1'b1;
   logic cut_reg = 1'b0;
   logic rst;
+  logic ks_rst;
+  assign ks_rst = rst;
   always #5 clk = !clk;
 
   // The reset at the start, and the one-cycle cuts of the cut phase below
