@@ -69,8 +69,22 @@ module spk_key_store #(
   // --------------------------------------------------------------------------
   // Zeroization requests
   // --------------------------------------------------------------------------
-  // Teardown covers every key slot of the stream, both directions
+  // Teardown covers every key slot of the stream, both directions. link_reset
+  // sweeps once from its rising edge, because the sweep must end within its
+  // bound however long the reset is held. Key writes are refused for the
+  // whole hold, so no key can become valid again behind the sweep.
+  reg                link_reset_reg;
   reg [STREAM_N-1:0] zero_req;
+
+  wire               link_reset_start = link_reset && !link_reset_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      link_reset_reg <= 1'b0;
+    end else begin
+      link_reset_reg <= link_reset;
+    end
+  end
 
   always @(*) begin
     zero_req = {STREAM_N{1'b0}};
@@ -81,7 +95,7 @@ module spk_key_store #(
         zero_req[kz_stream] = 1'b1;
       end
     end
-    if (link_reset) begin
+    if (link_reset_start) begin
       zero_req = {STREAM_N{1'b1}};
     end
   end

@@ -129,18 +129,26 @@ module spk_key_store_chk #(
   // --------------------------------------------------------------------------
   // Requests and scopes
   // --------------------------------------------------------------------------
+  // link_reset starts one sweep at its rising edge, and keeps every valid bit
+  // clear for as long as it is held
   logic [KEY_N-1:0] zero_scope;
+  logic [KEY_N-1:0] clear_scope;
+  logic             link_reset_prev;
   logic             kw_bad;
   logic             kw_refuse;
   logic             kw_start;
   logic             idle;
 
   always_comb begin
-    zero_scope = '0;
+    zero_scope  = '0;
+    clear_scope = '0;
     for (int key = 0; key < KEY_N; key++) begin
-      if (link_reset || (kz_valid && (kz_all || (key >> SLOT_W) == int'(kz_stream)))) begin
-        zero_scope[key] = 1'b1;
+      if (kz_valid && (kz_all || (key >> SLOT_W) == int'(kz_stream))) begin
+        zero_scope[key]  = 1'b1;
+        clear_scope[key] = 1'b1;
       end
+      if (link_reset && !link_reset_prev) zero_scope[key] = 1'b1;
+      if (link_reset) clear_scope[key] = 1'b1;
     end
     kw_bad    = kw_key[2:1] == 2'd3 || (int'(kw_key) >> SLOT_W) >= STREAM_N;
     kw_refuse = kz_busy || kz_valid || link_reset || kw_bad;
@@ -159,19 +167,21 @@ module spk_key_store_chk #(
   logic             kw_start_prev;
   logic             kw_dir_prev;
   logic [KEY_W-1:0] kw_key_prev;
-  logic [KEY_N-1:0] zero_scope_prev;
+  logic [KEY_N-1:0] clear_scope_prev;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       kw_wait_prev    <= 1'b0;
       kw_take_prev    <= 1'b0;
       kw_start_prev   <= 1'b0;
-      zero_scope_prev <= '0;
+      clear_scope_prev <= '0;
+      link_reset_prev <= 1'b0;
     end else begin
+      link_reset_prev <= link_reset;
       kw_wait_prev    <= kw_valid && !kw_ready;
       kw_take_prev    <= kw_valid && kw_ready;
       kw_start_prev   <= kw_start;
-      zero_scope_prev <= zero_scope;
+      clear_scope_prev <= clear_scope;
     end
     kw_fields_prev <= {kw_data, kw_ctr, kw_dir, kw_key[KEY_W-1:0], {(32 - KEY_W - 1) {1'b0}}};
     kw_dir_prev    <= kw_dir;
@@ -435,7 +445,7 @@ module spk_key_store_chk #(
       ctr_valid[d] == (newly_valid != '0) && (!ctr_valid[d] || newly_valid[ctr_key[d]]));
 
     ap_zero_clears :
-    assert property (@(posedge clk) disable iff (rst) (key_valid[d] & zero_scope_prev) == '0);
+    assert property (@(posedge clk) disable iff (rst) (key_valid[d] & clear_scope_prev) == '0);
 
     ap_load_clears :
     assert property (@(posedge clk) disable iff (rst)
