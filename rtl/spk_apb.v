@@ -161,6 +161,7 @@ module spk_apb #(
   reg [255:0] key_data_reg;
   reg [63:0] key_ctr_reg;
   reg kw_valid_reg;
+  reg kw_wait_reg;
   reg kw_dir_reg;
   reg [KEY_W-1:0] kw_key_reg;
   reg key_refused_reg;
@@ -169,6 +170,10 @@ module spk_apb #(
   reg kw_busy_reg;
   reg kz_busy_reg;
   reg link_reset_reg;
+
+  // The key store gives its refusal one cycle after it takes a request, so
+  // the load counts as in progress until the refusal can be read.
+  wire key_loading = kw_valid_reg || kw_wait_reg || kw_busy;
 
   // --------------------------------------------------------------------------
   // Address decode and read data
@@ -229,14 +234,14 @@ module spk_apb #(
       case (addr)
         A_ID: read_value = ID_VALUE;
         A_BUILD: read_value = {BUILD_TAGS, BUILD_LANES, BUILD_STREAMS, BUILD_FUNCS};
-        A_STATUS: read_value = {28'd0, link_reset, cmd_pend_reg, kw_valid_reg || kw_busy, kz_busy};
+        A_STATUS: read_value = {28'd0, link_reset, cmd_pend_reg, key_loading, kz_busy};
         A_IRQ_STATUS: read_value = {{(32 - IRQ_W) {1'b0}}, irq_status_reg};
         A_IRQ_ENABLE: read_value = {{(32 - IRQ_W) {1'b0}}, irq_enable_reg};
         A_CMD: read_value = 32'd0;
         A_CMD_STATUS: read_value = {20'd0, last_op_reg, last_status_reg, 3'd0, cmd_pend_reg};
         A_KEY_CTR_LO, A_KEY_CTR_HI, A_KEY_CTL: read_value = 32'd0;
         A_KEY_STATUS: begin
-          read_value = {29'd0, kz_busy, key_refused_reg, kw_valid_reg || kw_busy};
+          read_value = {29'd0, kz_busy, key_refused_reg, key_loading};
         end
         A_SNAP_SEL: read_value = {8'd0, snap_word_reg, 8'd0, snap_func_reg};
         A_SNAP_DATA: read_value = 32'd0;
@@ -337,7 +342,7 @@ module spk_apb #(
   wire          key_ctl_write = write_now && addr == A_KEY_CTL;
   wire    [7:0] key_stream = s_apb_pwdata[15:8];
   wire          key_target_bad = {24'd0, key_stream} >= STREAM_N || s_apb_pwdata[2:1] == 2'd3;
-  wire          key_local_refuse = key_ctl_write && (kw_valid_reg || kw_busy || key_target_bad);
+  wire          key_local_refuse = key_ctl_write && (key_loading || key_target_bad);
   wire          key_take = kw_valid_reg && kw_ready;
   integer       w;
 
@@ -346,8 +351,10 @@ module spk_apb #(
       key_data_reg    <= 256'd0;
       key_ctr_reg     <= 64'd0;
       kw_valid_reg    <= 1'b0;
+      kw_wait_reg     <= 1'b0;
       key_refused_reg <= 1'b0;
     end else begin
+      kw_wait_reg <= key_take;
       for (w = 0; w < 8; w = w + 1) begin
         if (write_now && in_key_data && addr[4:2] == w[2:0]) begin
           key_data_reg[w*32+:32] <= s_apb_pwdata;
