@@ -1,6 +1,8 @@
 // ============================================================================
-// spk_gf128_mul.v : GF(2^128) multiply in GCM bit order
+// spk_gf128_mul.v : GF(2^128) multiply of GCM blocks
 // ============================================================================
+// Operands and product are GCM blocks in wire byte order: byte n sits at
+// bits [8n+7:8n], and bit 7 of byte 0 is the coefficient of x^0.
 module spk_gf128_mul (
     input  wire [127:0] a,
     input  wire [127:0] b,
