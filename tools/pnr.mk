@@ -72,18 +72,28 @@ PNR_SOURCES_top_units        = $(PNR_SOURCES_top_small)
 $(foreach unit,$(PNR_UNIT_LAYOUTS),$(eval PNR_SOURCES_$(unit) = $$(SYN_UNIT_SOURCES)))
 
 # Each layout is made again only when the RTL of its own hierarchy changes,
-# because a layout of the small top's blocks takes most of an hour. A change
-# of this file or of the layout settings of one layout takes make pnr-clean.
-PNR_RTL_gcm       := $(wildcard $(addprefix $(RTL_DIR)/,spk_gcm*.v spk_aes_*.v spk_gf128_*.v spk_ram_*.v))
-PNR_RTL_key_store := $(wildcard $(addprefix $(RTL_DIR)/,spk_key_*.v spk_ram_*.v))
+# because a layout of the small top's blocks takes most of an hour. Before
+# each synthesis, the files of the modules in the layout's elaborated
+# hierarchy are written to rtl.d beside it, which the next make reads, so a
+# leaf module shared by several blocks remakes each of them. Where the
+# hierarchy cannot be read, rtl.d names every RTL file. The small top and its
+# glue depend on every file. A change of this file or of the layout settings
+# of one layout takes make pnr-clean.
+PNR_SYN_DEPS_top_small := $(SYN_UNIT_SOURCES) $(FILELIST_small)
+PNR_SYN_DEPS_top_units := $(SYN_UNIT_SOURCES) $(FILELIST_small)
 
-PNR_SYN_DEPS_key_store       := $(PNR_RTL_key_store)
-PNR_SYN_DEPS_key_store_small := $(PNR_RTL_key_store)
-PNR_SYN_DEPS_gcm             := $(PNR_RTL_gcm)
-PNR_SYN_DEPS_gcm_rx          := $(PNR_RTL_gcm)
-PNR_SYN_DEPS_top_small       := $(SYN_UNIT_SOURCES) $(FILELIST_small)
-PNR_SYN_DEPS_top_units       := $(SYN_UNIT_SOURCES) $(FILELIST_small)
-$(foreach unit,$(PNR_UNIT_LAYOUTS),$(eval PNR_SYN_DEPS_$(unit) := $(SYN_UNIT_SOURCES)))
+-include $(wildcard $(PNR_BUILD)/*/rtl.d)
+
+# $(1) layout, $(2) layout folder
+pnr_deps_run = \
+  $(PYTHON) $(PNR_DIR)/hier_deps.py --top $(PNR_TOP_$(1)) --target $(2)/synth/status --out $(2)/rtl.d \
+    --include $(RTL_DIR) $(addprefix --define ,$(filter-out SPK_MACROS,$(PNR_DEFINES_$(1)))) \
+    $(addprefix --param ,$(PNR_PARAMS_$(1))) $(SYN_UNIT_SOURCES) > $(2)/rtl.log 2>&1 || \
+  { echo "pnr synth $(1): hierarchy not read, every RTL file taken ($(2)/rtl.log)"; \
+    printf '%s: %s\n' $(2)/synth/status "$(SYN_UNIT_SOURCES)" > $(2)/rtl.d; }
+
+# The RTL beside the unit netlists in the gate-level stream test
+PNR_RTL_blocks := $(wildcard $(addprefix $(RTL_DIR)/,spk_gcm*.v spk_aes_*.v spk_gf128_*.v spk_ram_*.v spk_key_*.v))
 
 PNR_SYN_DEPS  := $(wildcard $(RTL_DIR)/*.vh) $(PNR_DIR)/spk_pnr.sdc
 PNR_FLOW_DEPS := $(PNR_DIR)/config.mk $(PNR_DIR)/time_resets.tcl $(PNR_DIR)/repair_hold.tcl \
@@ -183,6 +193,7 @@ pnr_ref_run = \
 # $(1) layout, $(2) output folder
 pnr_syn_run = \
   rm -rf $(2) && mkdir -p $(2) && \
+  $(call pnr_deps_run,$(1),$(patsubst %/,%,$(dir $(2)))) && \
   { timeout $(SYN_TOP_TIMEOUT) $(GATESYN) -e $(call pnr_syn_script,$(1),$(2)) > $(2)/synth.log 2>&1 \
     $(if $(PNR_UNITS_$(1)),&& $(call pnr_ref_run,$(1),$(2))); \
     echo $$? > $(2)/status; } && \
@@ -355,8 +366,8 @@ PNR_GATE_DEPS       := $(PNR_BUILD)/top_units/synth/status $(PNR_GATE_UNITS) $(P
 # testbench's model bridge needs more memory than the machine has.
 PNR_GATE_SHIMS      := $(PNR_BUILD)/top_units/synth/box_shims.v
 PNR_GATE_TOP_FILES  := $(PNR_BUILD)/top_units/synth/netlist.v $(PNR_GATE_UNITS) $(PNR_GATE_SHIMS) \
-                       $(sort $(PNR_RTL_gcm) $(PNR_RTL_key_store)) $(PNR_GATE_CELLS)
-PNR_GATE_TOP_DEPS   := $(PNR_BUILD)/top_units/synth/status $(PNR_GATE_UNITS) $(PNR_GATE_SHIMS)
+                       $(PNR_RTL_blocks) $(PNR_GATE_CELLS)
+PNR_GATE_TOP_DEPS   := $(PNR_BUILD)/top_units/synth/status $(PNR_GATE_UNITS) $(PNR_GATE_SHIMS) $(PNR_RTL_blocks)
 
 $(PNR_GATE_SHIMS): $(PNR_BUILD)/top_units/synth/status $(PNR_DIR)/box_shims.py
 	$(PYTHON) $(PNR_DIR)/box_shims.py $(PNR_BUILD)/top_units/synth/ref.v.boxes $@ $(PNR_BLACKBOXES_top_small)
