@@ -1570,8 +1570,10 @@ DMA write.
 ---------------
 
 The completions that the block sends are listed below. Every one carries the
-completer ID of the function that completes it (the PF when no function is
-known), and the requester ID, tag, TC and Attr of its request.
+requester ID, tag, TC and Attr of its request. Its completer ID is the
+request's routing ID (bus and function) for a UR completion of a
+configuration request, and otherwise that of the function that completes it
+(the PF when no function is known).
 
 ======================  =========================================================
 Completion              Content
@@ -1850,7 +1852,7 @@ Completion buffer, small                      16 KiB, 32 slots of 512 bytes
 MSI-X vectors                                 PF 32, VF 8
 BAR0                                          PF 1 MiB, VF 64 KiB
 DOE mailboxes                                 4 KiB write, 4 KiB read
-APB access to the DOE window                  2 wait states
+APB access to the DOE window                  3 wait states
 ============================================  ==================================
 
 The receive release ends at the first AW, AR, or R beat of completion data.
