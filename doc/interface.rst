@@ -291,8 +291,9 @@ with no enabled byte is a one-beat burst with ``wstrb`` zero. Every write uses
 
 A memory read becomes one read burst per 64-byte aligned block that it
 touches, issued in ascending address order with ``arsize`` 3 and ``arburst``
-INCR, so no burst exceeds 8 beats. A read with no enabled byte is a one-beat
-read of its DW. ARID values are chosen by the block and the slave must follow
+INCR, so no burst exceeds 8 beats. The first burst starts at the TLP's
+address with bits [1:0] zero, and each later one at the start of its block.
+A read with no enabled byte is a one-beat read of its DW. ARID values are chosen by the block and the slave must follow
 the AXI ID rules. The read data becomes completions as given in section 9.2.
 
 A write response other than OKAY is logged (section 8.5) and has no other
