@@ -698,7 +698,8 @@ read-only. Its layout is given below.
 Offset    Content
 ========  =====================================================================
 0x90      [7:0] 0x09, [15:8] next 0, [23:16] length 0x10, [31:24] 0
-0x94      [1:0] interface state, [2] bound, [15:8] bound stream
+0x94      [1:0] interface state, [2] bound, [15:8] bound stream, free while [2]
+          is clear
 0x98      [15:0] lock generation, incremented each time the function enters
           CONFIG_LOCKED, cleared only by ``rst``
 0x9C      0
@@ -882,7 +883,7 @@ IRQ_ENABLE has the same bits as IRQ_STATUS.
 +                      +-----------+----------------------------------------------------------+
 |                      | [3]       | Fence                                                    |
 +                      +-----------+----------------------------------------------------------+
-|                      | [11:8]    | Bound stream                                             |
+|                      | [11:8]    | Bound stream, free while bit 2 is clear                  |
 +                      +-----------+----------------------------------------------------------+
 |                      | [12]      | ``scrub_req[f]``                                         |
 +                      +-----------+----------------------------------------------------------+
@@ -949,10 +950,11 @@ FUNC_N or more reads zero, and a function that was never locked reads zero.
 Word    Content
 ======  ======================================================================
 0       [7:0] captured bus, [8] Memory Space Enable (the VF MSE for a VF),
-        [9] Bus Master Enable, [31:16] lock generation
+        [9] Bus Master Enable, [31:16] lock generation set by this LOCK
 1       [15:4] PCI_EXP_DEVCTL bits [15:4], [20:16] PCI_EXP_DEVCTL2 bits [4:0]
 2       BAR0 low DW of the function, as PCI_BASE_ADDRESS_0 reads (a VF shows
-        the base that VF BAR0 gives it)
+        the base that VF BAR0 gives it, and the flag bits of VF BAR0 given
+        in section 4.7)
 3       BAR0 high DW of the function
 4       PF's PCI_SRIOV_CTRL in [15:0], NumVFs in [31:16]
 5       PF's PCI_SRIOV_SYS_PGSIZE
@@ -1058,9 +1060,13 @@ is ignored and sets the status field to BUSY (5) until the running command
 ends. When a command ends, busy falls, its status replaces the status field,
 and IRQ_STATUS bit 0 is set. The opcode field holds the opcode of the last
 command accepted. A command whose precondition fails ends within a few
-cycles and changes nothing. A function number of FUNC_N or more, a stream of
-STREAM_N or more, or an undefined opcode ends with BAD_ARG. The opcodes and
-status codes are listed below.
+cycles and changes nothing. An undefined opcode ends with BAD_ARG, and so
+does a function number of FUNC_N or more or a stream of STREAM_N or more in a
+field that the command uses. NOP and ZEROIZE therefore ignore both fields,
+and BIND takes a VF that does not exist. The checks of each command are made
+in the order given below, after the range check, and the first that fails
+gives the status (BAD_STATE before BAD_STREAM). The opcodes and status codes
+are listed below.
 
 ======  ==========  =====================================================================
 Code    Opcode      Action
@@ -1104,8 +1110,8 @@ BIND f s
 LOCK f
    f must be in CONFIG_UNLOCKED, with a stream assigned and not fenced (else
    BAD_STATE), and its stream must not have failed (else BAD_STREAM). The
-   command waits for quiescence, takes the snapshot of section 5.4,
-   increments the lock generation and moves f to CONFIG_LOCKED. The binding
+   command waits for quiescence, increments the lock generation, takes the
+   snapshot of section 5.4 and moves f to CONFIG_LOCKED. The binding
    takes effect in the same cycle, so every read that f issued before it was
    clear and has retired.
 
@@ -1115,13 +1121,15 @@ START f
 STOP f
    f must be in RUN or CONFIG_LOCKED (else BAD_STATE). The fence is raised
    and queued TLPs drain. When f is quiescent and its scrub is done, the
-   binding ends, the fence is lowered and f moves to CONFIG_UNLOCKED.
+   binding and the stream assignment end, the fence is lowered and f moves
+   to CONFIG_UNLOCKED.
 
 UNLOCK f
    f must be in ERROR or CONFIG_LOCKED (else BAD_STATE). From CONFIG_LOCKED it
    acts as STOP. From ERROR it waits until f is quiescent, its orphaned tags
-   have retired and its scrub is done, then ends the binding, lowers the
-   fence and moves f to CONFIG_UNLOCKED.
+   have retired and its scrub is done, then ends the binding and the stream
+   assignment, lowers the fence and moves f to CONFIG_UNLOCKED. After STOP
+   or UNLOCK, f needs a new BIND before LOCK.
 
 FAIL f
    f must be bound or in ERROR (else BAD_STATE). f moves to ERROR with cause
