@@ -1188,8 +1188,9 @@ enables, as listed below.
 - Ignored bits are masked and change nothing.
 - An error-class field sends the function to ERROR with cause 1 only if the
   write would change its value. Initiate FLR is error class only when written 1.
-- A write that sends its own function to ERROR changes nothing at all, and an
-  error-class write to a function already in ERROR has no further effect.
+- A write that sends its own function to ERROR changes nothing at all, and
+  neither does an error-class write to a function already in ERROR, its
+  allowed fields included.
 - Read-only bits are always ignored, and a write that matches the current
   value of an error-class field is harmless.
 
@@ -1255,11 +1256,12 @@ and TDISP messages pass through it. Writes to both capabilities are therefore
 allowed in every state.
 
 Initiate FLR written 1 to a locked function is not performed. The function
-goes to ERROR with cause 2 and its fence acts. Written 1 to a function in
-CONFIG_UNLOCKED, it starts a function-level reset (section 11.3). Written 1 to
-a function in ERROR, it resets the function's configuration registers and
-leaves ERROR, the fence and the binding as they are, so the function still
-leaves ERROR only through UNLOCK and its scrub. For the PF in ERROR the reset
+goes to ERROR with cause 2, also when the write changes another error-class
+field, and its fence acts. Written 1 to a function in CONFIG_UNLOCKED, it
+starts a function-level reset (section 11.3). Written 1 to a function in
+ERROR, it resets the function's configuration registers and leaves ERROR, the
+fence and the binding as they are, so the function still leaves ERROR only
+through UNLOCK and its scrub. For the PF in ERROR the reset
 also clears VF Enable and resets every VF as described in section 7.3.
 
 7.3 Fields shared by several functions
@@ -1284,9 +1286,10 @@ None                            The write is applied
 
 The captured bus number is shared by every function, and its value after a
 reset counts as captured. A Type 0 configuration write whose bus number
-differs from the captured one, while any function is locked, is not captured,
-and every function in CONFIG_LOCKED or RUN goes to ERROR with cause 1 in the
-same cycle. Such a write changes nothing, whatever its target function.
+differs from the captured one, while any function is in CONFIG_LOCKED, RUN
+or ERROR, is not captured, and every function in CONFIG_LOCKED or RUN goes to
+ERROR with cause 1 in the same cycle. Such a write changes nothing, whatever
+its target function.
 
 A write is decided when it is routed and decided again by the lock state when
 it is applied, so a field that was locked in between is never changed. A write
