@@ -1339,8 +1339,8 @@ Fenced or waiting           reject         reject            reject
 
 A delivered request still passes the stream checks of section 8.4 before it
 is released. A posted write whose payload exceeds the Max Payload Size of f
-is malformed. A non-posted request may get its UR completion before its own
-tag has been checked.
+is dropped and logged as a malformed TLP (section 8.5). A non-posted request
+may get its UR completion before its own tag has been checked.
 
 8.2 Completions
 ---------------
@@ -1462,7 +1462,10 @@ A TLP is malformed when its Fmt and Type are reserved, its Length disagrees
 with its framing, its payload exceeds 256 bytes, a memory request crosses a
 4 KiB boundary, its prefix is not a valid stream prefix (first byte not 0x9E,
 bits [11:0] not zero, sub-stream 3 or not the sub-stream of its type), or
-it carries a TLP digest. A malformed stream TLP moves no counter.
+it carries a TLP digest. A stream TLP that is malformed by this list moves
+no counter. A posted write over its function's Max Payload Size (section 8.1)
+is a routing disposition, so as a stream TLP it moves the receive counter
+(sections 3.3 and 8.4).
 
 8.4 Stream checks
 -----------------
@@ -1497,7 +1500,8 @@ Each receive error is reported to the MSI-X and error unit (section 13.4) in
 the function that the TLP targets, or in the PF when no function is known.
 A VF that does not exist (VF Enable clear, or its number above NumVFs) is not
 a known function, so its errors are logged in the PF. This holds for the
-errors of every unit in the table below.
+errors of every unit in the table below. The parser knows no target
+function, so it reports every malformed TLP in the PF.
 The errors, the unit that reports each one and the AER status bit it sets are
 listed below.
 
@@ -1514,6 +1518,7 @@ Poisoned stream TLP whose tag verifies                        Receive stream eng
 Stream failure, or a TLP on an inactive or absent stream      Receive stream engine  PCI_ERR_UNC_IDE_CHECK
 CA completion sent                                            MSI-X unit             PCI_ERR_UNC_COMP_ABORT
 MMIO write with an error response                             MMIO master            PCI_ERR_UNC_COMP_ABORT
+MMIO read ended by DECERR (UR sent)                           MMIO master            PCI_ERR_UNC_UNSUP
 Completion timeout                                            DMA unit               PCI_ERR_UNC_COMP_TIME
 ============================================================  =====================  ======================
 
