@@ -2416,18 +2416,19 @@ Offset   Name            Access  Content
 =======  ==============  ======  =========================================================
 
 Request ready is set by an accepted Go and cleared by Send and by Abort. Both
-pointers are set to zero when Request ready is set. A DOE_REQ_DATA read
-returns the request DW at the read pointer and advances it, and returns zero
-without advancing once the pointer has reached the request length or when
-Request ready is clear. A DOE_RSP_DATA write stores the DW at the write
-pointer and advances it, and is ignored when Request ready is clear or the
-pointer is at 1,024. Send, while Request ready is set, makes the first
-DOE_RSP_LEN DW of the read mailbox the response, where values above 1,024 act
-as 1,024. Send with DOE_RSP_LEN 0 ends the request with no response, so Busy
-clears and Data Object Ready stays clear. Send is ignored while Request
-ready is clear.
+pointers are set to zero when Request ready is set and by every event that
+sets Aborted. A DOE_REQ_DATA read returns the request DW at the read pointer
+and advances it, and returns zero without advancing once the pointer has
+reached the request length or when Request ready is clear. A DOE_RSP_DATA
+write stores the DW at the write pointer and advances it, and is ignored when
+Request ready is clear or the pointer is at 1,024. Send, while Request ready
+is set, makes the first DOE_RSP_LEN DW of the read mailbox the response,
+where values above 1,024 act as 1,024. Send with DOE_RSP_LEN 0 ends the
+request with no response, so Busy clears and Data Object Ready stays clear.
+Send is ignored while Request ready is clear.
 
-Aborted is set by a host Abort and cleared by DOE_CTL bit 2. IRQ_STATUS bit 8
-is set when Request ready is set and when Aborted is set. A request that
-firmware was reading or answering when the host aborted is gone, and its
-later DOE_RSP_DATA writes and its Send are ignored.
+Aborted is set by a host Abort, by ``link_reset`` and by a function-level
+reset of the PF, and cleared by DOE_CTL bit 2. IRQ_STATUS bit 8 is set when
+Request ready is set and when Aborted is set. A request that firmware was
+reading or answering when the host aborted is gone, and its later
+DOE_RSP_DATA writes and its Send are ignored.
