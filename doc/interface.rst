@@ -291,8 +291,9 @@ with no enabled byte is a one-beat burst with ``wstrb`` zero. Every write uses
 
 A memory read becomes one read burst per 64-byte aligned block that it
 touches, issued in ascending address order with ``arsize`` 3 and ``arburst``
-INCR, so no burst exceeds 8 beats. A read with no enabled byte is a one-beat
-read of its DW. ARID values are chosen by the block and the slave must follow
+INCR, so no burst exceeds 8 beats. The first burst starts at the TLP's
+address with bits [1:0] zero, and each later one at the start of its block.
+A read with no enabled byte is a one-beat read of its DW. ARID values are chosen by the block and the slave must follow
 the AXI ID rules. The read data becomes completions as given in section 9.2.
 
 A write response other than OKAY is logged (section 8.5) and has no other
@@ -697,7 +698,8 @@ read-only. Its layout is given below.
 Offset    Content
 ========  =====================================================================
 0x90      [7:0] 0x09, [15:8] next 0, [23:16] length 0x10, [31:24] 0
-0x94      [1:0] interface state, [2] bound, [15:8] bound stream
+0x94      [1:0] interface state, [2] bound, [15:8] bound stream, free while [2]
+          is clear
 0x98      [15:0] lock generation, incremented each time the function enters
           CONFIG_LOCKED, cleared only by ``rst``
 0x9C      0
@@ -881,7 +883,7 @@ IRQ_ENABLE has the same bits as IRQ_STATUS.
 +                      +-----------+----------------------------------------------------------+
 |                      | [3]       | Fence                                                    |
 +                      +-----------+----------------------------------------------------------+
-|                      | [11:8]    | Bound stream                                             |
+|                      | [11:8]    | Bound stream, free while bit 2 is clear                  |
 +                      +-----------+----------------------------------------------------------+
 |                      | [12]      | ``scrub_req[f]``                                         |
 +                      +-----------+----------------------------------------------------------+
@@ -948,10 +950,11 @@ FUNC_N or more reads zero, and a function that was never locked reads zero.
 Word    Content
 ======  ======================================================================
 0       [7:0] captured bus, [8] Memory Space Enable (the VF MSE for a VF),
-        [9] Bus Master Enable, [31:16] lock generation
+        [9] Bus Master Enable, [31:16] lock generation set by this LOCK
 1       [15:4] PCI_EXP_DEVCTL bits [15:4], [20:16] PCI_EXP_DEVCTL2 bits [4:0]
 2       BAR0 low DW of the function, as PCI_BASE_ADDRESS_0 reads (a VF shows
-        the base that VF BAR0 gives it)
+        the base that VF BAR0 gives it, and the flag bits of VF BAR0 given
+        in section 4.7)
 3       BAR0 high DW of the function
 4       PF's PCI_SRIOV_CTRL in [15:0], NumVFs in [31:16]
 5       PF's PCI_SRIOV_SYS_PGSIZE
@@ -1057,9 +1060,13 @@ is ignored and sets the status field to BUSY (5) until the running command
 ends. When a command ends, busy falls, its status replaces the status field,
 and IRQ_STATUS bit 0 is set. The opcode field holds the opcode of the last
 command accepted. A command whose precondition fails ends within a few
-cycles and changes nothing. A function number of FUNC_N or more, a stream of
-STREAM_N or more, or an undefined opcode ends with BAD_ARG. The opcodes and
-status codes are listed below.
+cycles and changes nothing. An undefined opcode ends with BAD_ARG, and so
+does a function number of FUNC_N or more or a stream of STREAM_N or more in a
+field that the command uses. NOP and ZEROIZE therefore ignore both fields,
+and BIND takes a VF that does not exist. The checks of each command are made
+in the order given below, after the range check, and the first that fails
+gives the status (BAD_STATE before BAD_STREAM). The opcodes and status codes
+are listed below.
 
 ======  ==========  =====================================================================
 Code    Opcode      Action
@@ -1103,8 +1110,8 @@ BIND f s
 LOCK f
    f must be in CONFIG_UNLOCKED, with a stream assigned and not fenced (else
    BAD_STATE), and its stream must not have failed (else BAD_STREAM). The
-   command waits for quiescence, takes the snapshot of section 5.4,
-   increments the lock generation and moves f to CONFIG_LOCKED. The binding
+   command waits for quiescence, increments the lock generation, takes the
+   snapshot of section 5.4 and moves f to CONFIG_LOCKED. The binding
    takes effect in the same cycle, so every read that f issued before it was
    clear and has retired.
 
@@ -1114,13 +1121,15 @@ START f
 STOP f
    f must be in RUN or CONFIG_LOCKED (else BAD_STATE). The fence is raised
    and queued TLPs drain. When f is quiescent and its scrub is done, the
-   binding ends, the fence is lowered and f moves to CONFIG_UNLOCKED.
+   binding and the stream assignment end, the fence is lowered and f moves
+   to CONFIG_UNLOCKED.
 
 UNLOCK f
    f must be in ERROR or CONFIG_LOCKED (else BAD_STATE). From CONFIG_LOCKED it
    acts as STOP. From ERROR it waits until f is quiescent, its orphaned tags
-   have retired and its scrub is done, then ends the binding, lowers the
-   fence and moves f to CONFIG_UNLOCKED.
+   have retired and its scrub is done, then ends the binding and the stream
+   assignment, lowers the fence and moves f to CONFIG_UNLOCKED. After STOP
+   or UNLOCK, f needs a new BIND before LOCK.
 
 FAIL f
    f must be bound or in ERROR (else BAD_STATE). f moves to ERROR with cause
@@ -1179,8 +1188,9 @@ enables, as listed below.
 - Ignored bits are masked and change nothing.
 - An error-class field sends the function to ERROR with cause 1 only if the
   write would change its value. Initiate FLR is error class only when written 1.
-- A write that sends its own function to ERROR changes nothing at all, and an
-  error-class write to a function already in ERROR has no further effect.
+- A write that sends its own function to ERROR changes nothing at all, and
+  neither does an error-class write to a function already in ERROR, its
+  allowed fields included.
 - Read-only bits are always ignored, and a write that matches the current
   value of an error-class field is harmless.
 
@@ -1246,11 +1256,12 @@ and TDISP messages pass through it. Writes to both capabilities are therefore
 allowed in every state.
 
 Initiate FLR written 1 to a locked function is not performed. The function
-goes to ERROR with cause 2 and its fence acts. Written 1 to a function in
-CONFIG_UNLOCKED, it starts a function-level reset (section 11.3). Written 1 to
-a function in ERROR, it resets the function's configuration registers and
-leaves ERROR, the fence and the binding as they are, so the function still
-leaves ERROR only through UNLOCK and its scrub. For the PF in ERROR the reset
+goes to ERROR with cause 2, also when the write changes another error-class
+field, and its fence acts. Written 1 to a function in CONFIG_UNLOCKED, it
+starts a function-level reset (section 11.3). Written 1 to a function in
+ERROR, it resets the function's configuration registers and leaves ERROR, the
+fence and the binding as they are, so the function still leaves ERROR only
+through UNLOCK and its scrub. For the PF in ERROR the reset
 also clears VF Enable and resets every VF as described in section 7.3.
 
 7.3 Fields shared by several functions
@@ -1275,9 +1286,10 @@ None                            The write is applied
 
 The captured bus number is shared by every function, and its value after a
 reset counts as captured. A Type 0 configuration write whose bus number
-differs from the captured one, while any function is locked, is not captured,
-and every function in CONFIG_LOCKED or RUN goes to ERROR with cause 1 in the
-same cycle. Such a write changes nothing, whatever its target function.
+differs from the captured one, while any function is in CONFIG_LOCKED, RUN
+or ERROR, is not captured, and every function in CONFIG_LOCKED or RUN goes to
+ERROR with cause 1 in the same cycle. Such a write changes nothing, whatever
+its target function.
 
 A write is decided when it is routed and decided again by the lock state when
 it is applied, so a field that was locked in between is never changed. A write
@@ -1327,8 +1339,8 @@ Fenced or waiting           reject         reject            reject
 
 A delivered request still passes the stream checks of section 8.4 before it
 is released. A posted write whose payload exceeds the Max Payload Size of f
-is malformed. A non-posted request may get its UR completion before its own
-tag has been checked.
+is dropped and logged as a malformed TLP (section 8.5). A non-posted request
+may get its UR completion before its own tag has been checked.
 
 8.2 Completions
 ---------------
@@ -1450,7 +1462,10 @@ A TLP is malformed when its Fmt and Type are reserved, its Length disagrees
 with its framing, its payload exceeds 256 bytes, a memory request crosses a
 4 KiB boundary, its prefix is not a valid stream prefix (first byte not 0x9E,
 bits [11:0] not zero, sub-stream 3 or not the sub-stream of its type), or
-it carries a TLP digest. A malformed stream TLP moves no counter.
+it carries a TLP digest. A stream TLP that is malformed by this list moves
+no counter. A posted write over its function's Max Payload Size (section 8.1)
+is a routing disposition, so as a stream TLP it moves the receive counter
+(sections 3.3 and 8.4).
 
 8.4 Stream checks
 -----------------
@@ -1485,7 +1500,8 @@ Each receive error is reported to the MSI-X and error unit (section 13.4) in
 the function that the TLP targets, or in the PF when no function is known.
 A VF that does not exist (VF Enable clear, or its number above NumVFs) is not
 a known function, so its errors are logged in the PF. This holds for the
-errors of every unit in the table below.
+errors of every unit in the table below. The parser knows no target
+function, so it reports every malformed TLP in the PF.
 The errors, the unit that reports each one and the AER status bit it sets are
 listed below.
 
@@ -1502,6 +1518,7 @@ Poisoned stream TLP whose tag verifies                        Receive stream eng
 Stream failure, or a TLP on an inactive or absent stream      Receive stream engine  PCI_ERR_UNC_IDE_CHECK
 CA completion sent                                            MSI-X unit             PCI_ERR_UNC_COMP_ABORT
 MMIO write with an error response                             MMIO master            PCI_ERR_UNC_COMP_ABORT
+MMIO read ended by DECERR (UR sent)                           MMIO master            PCI_ERR_UNC_UNSUP
 Completion timeout                                            DMA unit               PCI_ERR_UNC_COMP_TIME
 ============================================================  =====================  ======================
 
@@ -1570,8 +1587,10 @@ DMA write.
 ---------------
 
 The completions that the block sends are listed below. Every one carries the
-completer ID of the function that completes it (the PF when no function is
-known), and the requester ID, tag, TC and Attr of its request.
+requester ID, tag, TC and Attr of its request. Its completer ID is the
+request's routing ID (bus and function) for a UR completion of a
+configuration request, and otherwise that of the function that completes it
+(the PF when no function is known).
 
 ======================  =========================================================
 Completion              Content
@@ -1850,7 +1869,7 @@ Completion buffer, small                      16 KiB, 32 slots of 512 bytes
 MSI-X vectors                                 PF 32, VF 8
 BAR0                                          PF 1 MiB, VF 64 KiB
 DOE mailboxes                                 4 KiB write, 4 KiB read
-APB access to the DOE window                  2 wait states
+APB access to the DOE window                  3 wait states
 ============================================  ==================================
 
 The receive release ends at the first AW, AR, or R beat of completion data.
@@ -2397,18 +2416,19 @@ Offset   Name            Access  Content
 =======  ==============  ======  =========================================================
 
 Request ready is set by an accepted Go and cleared by Send and by Abort. Both
-pointers are set to zero when Request ready is set. A DOE_REQ_DATA read
-returns the request DW at the read pointer and advances it, and returns zero
-without advancing once the pointer has reached the request length or when
-Request ready is clear. A DOE_RSP_DATA write stores the DW at the write
-pointer and advances it, and is ignored when Request ready is clear or the
-pointer is at 1,024. Send, while Request ready is set, makes the first
-DOE_RSP_LEN DW of the read mailbox the response, where values above 1,024 act
-as 1,024. Send with DOE_RSP_LEN 0 ends the request with no response, so Busy
-clears and Data Object Ready stays clear. Send is ignored while Request
-ready is clear.
+pointers are set to zero when Request ready is set and by every event that
+sets Aborted. A DOE_REQ_DATA read returns the request DW at the read pointer
+and advances it, and returns zero without advancing once the pointer has
+reached the request length or when Request ready is clear. A DOE_RSP_DATA
+write stores the DW at the write pointer and advances it, and is ignored when
+Request ready is clear or the pointer is at 1,024. Send, while Request ready
+is set, makes the first DOE_RSP_LEN DW of the read mailbox the response,
+where values above 1,024 act as 1,024. Send with DOE_RSP_LEN 0 ends the
+request with no response, so Busy clears and Data Object Ready stays clear.
+Send is ignored while Request ready is clear.
 
-Aborted is set by a host Abort and cleared by DOE_CTL bit 2. IRQ_STATUS bit 8
-is set when Request ready is set and when Aborted is set. A request that
-firmware was reading or answering when the host aborted is gone, and its
-later DOE_RSP_DATA writes and its Send are ignored.
+Aborted is set by a host Abort, by ``link_reset`` and by a function-level
+reset of the PF, and cleared by DOE_CTL bit 2. IRQ_STATUS bit 8 is set when
+Request ready is set and when Aborted is set. A request that firmware was
+reading or answering when the host aborted is gone, and its later
+DOE_RSP_DATA writes and its Send are ignored.
