@@ -241,7 +241,9 @@ A received TLP consumes credits as the PCIe rules count them from its header,
 which is one header credit of its type and one data credit per 16 bytes of
 payload (Length DW divided by 4, rounded up). The stream prefix and the tag consume no
 credit. A configuration write consumes one non-posted header and one
-non-posted data credit.
+non-posted data credit. A TLP whose Type is reserved consumes credits as a
+posted request, and one whose Fmt is not allowed with its Type consumes the
+credits of its Type.
 
 The credits of a TLP are returned when its buffer space is freed. This
 happens when it has been passed to AXI or to the configuration space, or
@@ -926,6 +928,10 @@ which starts the load. KEY_DATA0[7:0] is byte 0 of the AES-256 key. The key
 data registers are cleared when the key store takes the key, and the counter
 start registers keep their value.
 The load takes at most 200 cycles from the KEY_CTL write to the valid bit.
+KEY_STATUS bit 0 and STATUS bit 1 are set from the KEY_CTL write until the
+load ends or the key store refuses it, and a refusal there sets KEY_STATUS
+bit 1 at the edge at which bit 0 clears, so a poll never sees both bits clear
+for a refused write.
 The key's valid bit is cleared as the load starts and set, together with its
 counter, when its last row is written. IRQ_STATUS bit 1 is then set.
 
@@ -1394,9 +1400,11 @@ another stream passes the stream checks of that stream and moves its counter.
 A tag retires when every byte of its read has arrived and its R beats have
 left on ``s_dma``. A read that has failed keeps its tag on the same terms.
 The completions that arrive for it after the failure are dropped without
-logging. Each of them whose byte count and lower address agree with the bytes
-the tag still expects counts toward the retirement, whatever its length and
-wherever it ends, and the others do not count. One with a status other than
+logging. Each of them that carries data, no more than the bytes the tag still
+expects, with a byte count and lower address that agree with those bytes,
+counts toward the retirement wherever it ends, and the others do not count.
+A completion without data brings no bytes, so it counts toward the
+retirement only by ending the read with its status. One with a status other than
 Successful Completion, CRS included, ends the read whatever its byte count and
 lower address, once it passes its stream checks. The tag therefore retires as
 soon as its last expected byte has arrived, or its last R beat has left when
@@ -1788,8 +1796,10 @@ transmit queues are discarded, and outstanding reads end at once with SLVERR
 on ``s_dma`` and retire their tags.
 
 While ``link_reset`` is asserted, ``s_rx_ready``, ``m_tx_valid`` and the
-credit returns are low, new DMA requests get SLVERR, and no new MMIO
-transaction starts. MMIO transactions already started finish on AXI and their
+credit returns are low, new DMA requests get SLVERR, no new MMIO
+transaction starts, and key loads are refused. The zeroization of every key
+starts in its first cycle and runs while it is held, so it ends within the
+bound of section 12.1 however long ``link_reset`` lasts. MMIO transactions already started finish on AXI and their
 responses are discarded. Scrub handshakes continue.
 
 In the receive path ``link_reset`` discards, from its first cycle, every TLP
