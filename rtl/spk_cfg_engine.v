@@ -175,6 +175,8 @@ module spk_cfg_engine #(
   reg [   FUNC_W-1:0] error_reset_func_reg;
   reg                 srd_done_reg;
   reg [         31:0] srd_data_reg;
+  reg [   FUNC_N-1:0] snap_valid_reg;
+  reg                 srd_valid_reg;
   reg                 func_reset_reg;
   reg [   FUNC_W-1:0] func_reset_func_reg;
   reg                 aer_valid_reg;
@@ -239,6 +241,16 @@ module spk_cfg_engine #(
       .wdata(snap_wdata),
       .rdata(snap_rdata)
   );
+
+  // The snapshot RAM has no reset, so a function reads zero until its first
+  // LOCK after rst. link_reset keeps the flags together with the words.
+  always @(posedge clk) begin
+    if (rst) begin
+      snap_valid_reg <= {FUNC_N{1'b0}};
+    end else if (snap_we) begin
+      snap_valid_reg[snap_addr] <= 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // AER and DOE accesses
@@ -501,12 +513,13 @@ module spk_cfg_engine #(
         end
 
         E_SRD_RD: begin
-          eng_reg <= E_SRD_OUT;
+          srd_valid_reg <= snap_valid_reg[op_func_reg];
+          eng_reg       <= E_SRD_OUT;
         end
 
         E_SRD_OUT: begin
           srd_done_reg <= 1'b1;
-          srd_data_reg <= snap_rdata[op_word_reg*32+:32];
+          srd_data_reg <= srd_valid_reg ? snap_rdata[op_word_reg*32+:32] : 32'd0;
           eng_reg      <= E_IDLE;
         end
 

@@ -1139,6 +1139,44 @@ task automatic test_reset_midway();
   expect_read(0, R_ID, 32'hFFFF_FFFF, 32'h5350_1234, "first configuration read after reset");
 endtask
 
+// --------------------------------------------------------------------------
+// Snapshots of functions not locked since rst
+// --------------------------------------------------------------------------
+task automatic expect_snapshot_zero(input string what);
+  int funcs[4] = '{0, 1, FUNC_N / 2, FUNC_N - 1};
+  foreach (funcs[i]) begin
+    for (int word = 0; word < 8; word++) begin
+      snap_read(funcs[i], word, rd);
+      check(rd == 32'd0, $sformatf("%s: f%0d snapshot word %0d %08x, expected 0", what, funcs[i],
+                                   word, rd));
+    end
+  end
+endtask
+
+// Run after rst, with function 0 locked before it
+task automatic test_snapshot_after_reset();
+  expect_snapshot_zero("after rst");
+
+  // first LOCK after rst, generation 1 on bus 0 with nothing enabled
+  stream_on(1);
+  bind_lock(1, 1);
+  snap_read(1, 0, rd);
+  check(rd == 32'h0001_0000, $sformatf("f1 snapshot word 0 after LOCK %08x", rd));
+  snap_read(0, 0, rd);
+  check(rd == 32'd0, $sformatf("f0 snapshot word 0 still %08x", rd));
+
+  // link_reset keeps the snapshot
+  @(negedge clk);
+  link_reset = 1'b1;
+  @(negedge clk);
+  link_reset = 1'b0;
+  snap_read(1, 0, rd);
+  check(rd == 32'h0001_0000, $sformatf("f1 snapshot word 0 after link_reset %08x", rd));
+  snap_read(FUNC_N - 1, 0, rd);
+  check(rd == 32'd0, $sformatf("f%0d snapshot word 0 after link_reset %08x", FUNC_N - 1, rd));
+  cmd(OP_UNLOCK, 1, 0, 0, ST_OK, "UNLOCK 1 after link_reset");
+endtask
+
 initial begin
   for (int f = 0; f < FUNC_N; f++) error_cycle[f] = -1;
   reset_all();
@@ -1146,6 +1184,7 @@ initial begin
   test_sriov();
   test_ext_caps();
   test_fields();
+  expect_snapshot_zero("before the first LOCK");
   test_commands();
   test_snapshot();
   test_filter_pf();
@@ -1164,6 +1203,7 @@ initial begin
   test_wait_refusal();
   test_apb();
   test_reset_midway();
+  test_snapshot_after_reset();
   $display("RESULT: %s %0d passed, %0d failed", NAME, npass, nfail);
   if (nfail != 0) $fatal(1, "%0d checks failed", nfail);
   $finish;
