@@ -150,8 +150,10 @@ module spk_doe (
   // --------------------------------------------------------------------------
   // State update
   // --------------------------------------------------------------------------
+  // Send and Abort both clear Busy, so each sets Interrupt Status, also a
+  // Send of length 0 that leaves Data Object Ready clear
   wire reset_any = rst || link_reset || pf_reset;
-  wire int_set = (send_data || abort) && !reset_any;
+  wire int_set = (send || abort) && !reset_any;
   wire int_en_next = int_en_wr ? doe_cfg_data[1] : int_en_reg;
 
   always @(posedge clk) begin

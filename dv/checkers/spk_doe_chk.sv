@@ -14,6 +14,7 @@ module spk_doe_chk (
     input wire        busy_reg,
     input wire        ready_reg,
     input wire        error_reg,
+    input wire        int_status_reg,
     input wire        req_ready_reg,
     input wire [10:0] wr_count_reg,
     input wire [10:0] req_ptr_reg,
@@ -34,6 +35,11 @@ module spk_doe_chk (
   assert property (@(posedge clk) disable iff (rst) !(busy_reg && ready_reg));
   a_req_busy :
   assert property (@(posedge clk) disable iff (rst) req_ready_reg |-> busy_reg);
+
+  // Busy clears only with Interrupt Status set, except by a reset
+  a_busy_clear_int :
+  assert property (@(posedge clk) disable iff (any_reset)
+                   busy_reg && !any_reset ##1 !busy_reg |-> int_status_reg);
 
   // Pointers stay inside the mailboxes and the objects
   a_wr_count :
@@ -67,27 +73,28 @@ module spk_doe_chk (
 endmodule
 
 bind spk_doe spk_doe_chk u_spk_doe_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .link_reset   (link_reset),
-    .pf_reset     (pf_reset),
-    .doe_cfg_valid(doe_cfg_valid),
-    .doe_cfg_done (doe_cfg_done),
-    .doe_fw_valid (doe_fw_valid),
-    .doe_fw_done  (doe_fw_done),
-    .abort        (abort),
-    .busy_reg     (busy_reg),
-    .ready_reg    (ready_reg),
-    .error_reg    (error_reg),
-    .req_ready_reg(req_ready_reg),
-    .wr_count_reg (wr_count_reg),
-    .req_ptr_reg  (req_ptr_reg),
-    .req_len_reg  (req_len_reg),
-    .rsp_ptr_reg  (rsp_ptr_reg),
-    .rd_ptr_reg   (rd_ptr_reg),
-    .rd_len_reg   (rd_len_reg),
-    .mb_store     (mb_store),
-    .req_read     (req_read),
-    .rsp_store    (rsp_store),
-    .mb_read      (mb_read)
+    .clk           (clk),
+    .rst           (rst),
+    .link_reset    (link_reset),
+    .pf_reset      (pf_reset),
+    .doe_cfg_valid (doe_cfg_valid),
+    .doe_cfg_done  (doe_cfg_done),
+    .doe_fw_valid  (doe_fw_valid),
+    .doe_fw_done   (doe_fw_done),
+    .abort         (abort),
+    .busy_reg      (busy_reg),
+    .ready_reg     (ready_reg),
+    .error_reg     (error_reg),
+    .int_status_reg(int_status_reg),
+    .req_ready_reg (req_ready_reg),
+    .wr_count_reg  (wr_count_reg),
+    .req_ptr_reg   (req_ptr_reg),
+    .req_len_reg   (req_len_reg),
+    .rsp_ptr_reg   (rsp_ptr_reg),
+    .rd_ptr_reg    (rd_ptr_reg),
+    .rd_len_reg    (rd_len_reg),
+    .mb_store      (mb_store),
+    .req_read      (req_read),
+    .rsp_store     (rsp_store),
+    .mb_read       (mb_read)
 );

@@ -280,12 +280,13 @@ module tb_doe;
     if (m_req_ready) begin
       m_busy = 0;
       m_req_ready = 0;
-      if (len != 0) begin
-        m_ready = 1;
-        if (!m_int_status && m_int_en)
-          check(n_irq == count_before + 1, "MSI-X request on response");
-        m_int_status = 1;
-      end
+      m_ready = len != 0;
+      if (!m_int_status && m_int_en)
+        check(n_irq == count_before + 1, $sformatf("MSI-X request on Send of %0d DW", len));
+      else check(n_irq == count_before, $sformatf("no MSI-X request on Send of %0d DW", len));
+      m_int_status = 1;
+    end else begin
+      check(n_irq == count_before, "no MSI-X request on an ignored Send");
     end
   endtask
 
@@ -364,6 +365,52 @@ module tb_doe;
     fw_read_request();
     fw_send(0);
     status_check("empty response");
+    clear_int();
+    test_empty_send();
+  endtask
+
+  // Send with DOE_RSP_LEN 0 clears Busy, so it sets Interrupt Status and
+  // requests vector 0 like a response would
+  task automatic test_empty_send();
+    bit [31:0] v;
+    int count_before;
+    host_wr(R_CTRL, 32'h2);
+    m_int_en = 1;
+    clear_int();
+    count_before = n_irq;
+    make_object(3);
+    host_send();
+    host_go();
+    fw_read_request();
+    fw_send(0);
+    host_rd(R_STATUS, v);
+    check(v == 32'h2, $sformatf("status after an empty Send %h, expected 00000002", v));
+    check(n_irq == count_before + 1, "vector 0 requested on an empty Send");
+    status_check("empty Send with Interrupt Enable");
+
+    // With Interrupt Status still set, nothing more is requested
+    make_object(4);
+    host_send();
+    host_go();
+    fw_read_request();
+    fw_send(0);
+    status_check("empty Send with Interrupt Status set");
+    check(n_irq == count_before + 1, "no second request while Interrupt Status is set");
+    clear_int();
+
+    // A Send after an abort finds no request and stays silent
+    make_object(5);
+    host_send();
+    host_go();
+    host_abort();
+    clear_int();
+    fw_send(0);
+    status_check("empty Send after an abort");
+    fw_wr(F_CTL, 4);
+    m_aborted = 0;
+    exchange(6, 2, "exchange after empty Sends");
+    host_wr(R_CTRL, 32'h0);
+    m_int_en = 0;
   endtask
 
   task automatic test_errors();
