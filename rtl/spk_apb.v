@@ -448,7 +448,7 @@ module spk_apb #(
   assign s_apb_prdata  = prdata_reg;
   assign s_apb_pready  = !rst && !snap_wait_reg && !doe_wait_reg;
   assign s_apb_pslverr = access && pslverr_reg;
-  assign irq           = |(irq_status_reg & irq_enable_reg);
+  assign irq           = !rst && |(irq_status_reg & irq_enable_reg);
   assign cmd_valid     = cmd_valid_reg;
   assign cmd_op        = cmd_op_reg;
   assign cmd_func      = cmd_func_reg;

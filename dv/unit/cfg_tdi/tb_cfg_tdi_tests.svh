@@ -1177,6 +1177,43 @@ task automatic test_snapshot_after_reset();
   cmd(OP_UNLOCK, 1, 0, 0, ST_OK, "UNLOCK 1 after link_reset");
 endtask
 
+// --------------------------------------------------------------------------
+// APB ready and irq in the first cycle of rst
+// --------------------------------------------------------------------------
+task automatic test_apb_reset_outputs();
+  apb_write(16'h0014, 32'h0000_0001);
+  cmd(4'h0, 0, 0, 0, ST_OK, "NOP");
+  wait_cycles(2);
+  check(irq, "command interrupt raises irq");
+
+  // IRQ_ENABLE write left in its access phase as rst rises
+  @(negedge clk);
+  psel = 1'b1;
+  penable = 1'b0;
+  pwrite = 1'b1;
+  paddr = 16'h0014;
+  pwdata = 32'h0000_03FF;
+  @(negedge clk);
+  penable = 1'b1;
+  rst = 1'b1;
+  #0.2;
+  check(!irq, "irq low in the first cycle of rst");
+  check(!pready, "APB ready low in the first cycle of rst");
+  for (int n = 0; n < 3; n++) begin
+    @(negedge clk);
+    #0.2;
+    check(!irq && !pready, $sformatf("irq and APB ready low in cycle %0d of rst", n + 2));
+  end
+  psel = 1'b0;
+  penable = 1'b0;
+  @(negedge clk);
+  rst = 1'b0;
+  apb_read(16'h0014, rd);
+  check(rd == 32'd0, $sformatf("IRQ_ENABLE %08x, write during rst not taken", rd));
+  apb_read(16'h0010, rd);
+  check(rd == 32'd0 && !irq, "IRQ_STATUS clear after rst");
+endtask
+
 initial begin
   for (int f = 0; f < FUNC_N; f++) error_cycle[f] = -1;
   reset_all();
@@ -1202,6 +1239,7 @@ initial begin
   test_pf_reset_lock();
   test_wait_refusal();
   test_apb();
+  test_apb_reset_outputs();
   test_reset_midway();
   test_snapshot_after_reset();
   $display("RESULT: %s %0d passed, %0d failed", NAME, npass, nfail);
