@@ -8,6 +8,7 @@ module spk_apb_chk (
     input wire s_apb_penable,
     input wire s_apb_pready,
     input wire s_apb_pslverr,
+    input wire irq,
     input wire snap_rd_valid,
     input wire snap_rd_done,
     input wire doe_wait,
@@ -23,6 +24,10 @@ module spk_apb_chk (
   a_ready_only_wait :
   assert property (@(posedge clk) disable iff (rst)
     !rst && !s_apb_pready |-> snap_rd_valid || doe_wait);
+
+  // Low from the first cycle of rst, before any edge has sampled it
+  a_reset_outputs :
+  assert property (@(posedge clk) rst |-> !s_apb_pready && !irq);
 
   a_slverr_access :
   assert property (@(posedge clk) disable iff (rst) s_apb_pslverr |-> s_apb_psel && s_apb_penable);
@@ -54,6 +59,7 @@ bind spk_apb spk_apb_chk u_spk_apb_chk (
     .s_apb_penable(s_apb_penable),
     .s_apb_pready (s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
+    .irq          (irq),
     .snap_rd_valid(snap_rd_valid),
     .snap_rd_done (snap_rd_done),
     .doe_wait     (doe_wait_reg),
