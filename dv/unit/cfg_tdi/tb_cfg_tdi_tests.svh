@@ -1139,6 +1139,81 @@ task automatic test_reset_midway();
   expect_read(0, R_ID, 32'hFFFF_FFFF, 32'h5350_1234, "first configuration read after reset");
 endtask
 
+// --------------------------------------------------------------------------
+// Snapshots of functions not locked since rst
+// --------------------------------------------------------------------------
+task automatic expect_snapshot_zero(input string what);
+  int funcs[4] = '{0, 1, FUNC_N / 2, FUNC_N - 1};
+  foreach (funcs[i]) begin
+    for (int word = 0; word < 8; word++) begin
+      snap_read(funcs[i], word, rd);
+      check(rd == 32'd0, $sformatf("%s: f%0d snapshot word %0d %08x, expected 0", what, funcs[i],
+                                   word, rd));
+    end
+  end
+endtask
+
+// Run after rst, with function 0 locked before it
+task automatic test_snapshot_after_reset();
+  expect_snapshot_zero("after rst");
+
+  // first LOCK after rst, generation 1 on bus 0 with nothing enabled
+  stream_on(1);
+  bind_lock(1, 1);
+  snap_read(1, 0, rd);
+  check(rd == 32'h0001_0000, $sformatf("f1 snapshot word 0 after LOCK %08x", rd));
+  snap_read(0, 0, rd);
+  check(rd == 32'd0, $sformatf("f0 snapshot word 0 still %08x", rd));
+
+  // link_reset keeps the snapshot
+  @(negedge clk);
+  link_reset = 1'b1;
+  @(negedge clk);
+  link_reset = 1'b0;
+  snap_read(1, 0, rd);
+  check(rd == 32'h0001_0000, $sformatf("f1 snapshot word 0 after link_reset %08x", rd));
+  snap_read(FUNC_N - 1, 0, rd);
+  check(rd == 32'd0, $sformatf("f%0d snapshot word 0 after link_reset %08x", FUNC_N - 1, rd));
+  cmd(OP_UNLOCK, 1, 0, 0, ST_OK, "UNLOCK 1 after link_reset");
+endtask
+
+// --------------------------------------------------------------------------
+// APB ready and irq in the first cycle of rst
+// --------------------------------------------------------------------------
+task automatic test_apb_reset_outputs();
+  apb_write(16'h0014, 32'h0000_0001);
+  cmd(4'h0, 0, 0, 0, ST_OK, "NOP");
+  wait_cycles(2);
+  check(irq, "command interrupt raises irq");
+
+  // IRQ_ENABLE write left in its access phase as rst rises
+  @(negedge clk);
+  psel = 1'b1;
+  penable = 1'b0;
+  pwrite = 1'b1;
+  paddr = 16'h0014;
+  pwdata = 32'h0000_03FF;
+  @(negedge clk);
+  penable = 1'b1;
+  rst = 1'b1;
+  #0.2;
+  check(!irq, "irq low in the first cycle of rst");
+  check(!pready, "APB ready low in the first cycle of rst");
+  for (int n = 0; n < 3; n++) begin
+    @(negedge clk);
+    #0.2;
+    check(!irq && !pready, $sformatf("irq and APB ready low in cycle %0d of rst", n + 2));
+  end
+  psel = 1'b0;
+  penable = 1'b0;
+  @(negedge clk);
+  rst = 1'b0;
+  apb_read(16'h0014, rd);
+  check(rd == 32'd0, $sformatf("IRQ_ENABLE %08x, write during rst not taken", rd));
+  apb_read(16'h0010, rd);
+  check(rd == 32'd0 && !irq, "IRQ_STATUS clear after rst");
+endtask
+
 initial begin
   for (int f = 0; f < FUNC_N; f++) error_cycle[f] = -1;
   reset_all();
@@ -1146,6 +1221,7 @@ initial begin
   test_sriov();
   test_ext_caps();
   test_fields();
+  expect_snapshot_zero("before the first LOCK");
   test_commands();
   test_snapshot();
   test_filter_pf();
@@ -1163,7 +1239,9 @@ initial begin
   test_pf_reset_lock();
   test_wait_refusal();
   test_apb();
+  test_apb_reset_outputs();
   test_reset_midway();
+  test_snapshot_after_reset();
   $display("RESULT: %s %0d passed, %0d failed", NAME, npass, nfail);
   if (nfail != 0) $fatal(1, "%0d checks failed", nfail);
   $finish;
