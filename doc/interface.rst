@@ -403,8 +403,8 @@ address outside the map, which reads zero and ignores the write. Reads of
 write-only registers return zero, and writes to read-only registers are
 ignored. The register map is given in section 5.
 
-``irq`` is high while any bit of IRQ_STATUS is set together with the same bit
-of IRQ_ENABLE. It is taken directly from the two registers, so it rises in
+``irq`` is high while ``rst`` is low and any bit of IRQ_STATUS is set
+together with the same bit of IRQ_ENABLE. It is taken directly from the two registers, so it rises in
 the cycle after the event that sets the status bit.
 
 3 Stream TLP format
@@ -950,7 +950,7 @@ LOCK records every locked field of the function. SNAP_SEL selects a function
 and a word, and SNAP_DATA returns the word after a few wait states. The eight
 words are listed below. Words 4 to 7 hold the PF's SR-IOV fields as they were
 when the function was locked. A word number above 7 or a function number of
-FUNC_N or more reads zero, and a function that was never locked reads zero.
+FUNC_N or more reads zero, and every word of a function reads zero until its first LOCK after ``rst``.
 
 ======  ======================================================================
 Word    Content
@@ -2434,7 +2434,9 @@ write stores the DW at the write pointer and advances it, and is ignored when
 Request ready is clear or the pointer is at 1,024. Send, while Request ready
 is set, makes the first DOE_RSP_LEN DW of the read mailbox the response,
 where values above 1,024 act as 1,024. Send with DOE_RSP_LEN 0 ends the
-request with no response, so Busy clears and Data Object Ready stays clear.
+request with no response. Busy clears, Data Object Ready stays clear and
+Interrupt Status is set, so a host waiting for the DOE interrupt learns that
+no response will come, and PF vector 0 is requested as section 13.5 gives.
 Send is ignored while Request ready is clear.
 
 Aborted is set by a host Abort, by ``link_reset`` and by a function-level
