@@ -12,10 +12,14 @@ export PLATFORM = asap7
 # ----------------------------------------------------------------------------
 # Layouts
 # ----------------------------------------------------------------------------
+# Global routing ran out of tracks between the packed round-key register
+# files with the platform's halo, so they keep a halo of 4 um on every side.
 ifeq ($(DESIGN_NICKNAME),key_store)
 export DESIGN_NAME      = spk_key_store
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 4 4
+export RTLMP_ARGS       = -halo_width 4 -halo_height 4 -use_full_halo -target_util $(PLACE_DENSITY)
 endif
 
 # The small key store's 138 narrow RAM macros were packed against the die
