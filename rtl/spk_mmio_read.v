@@ -214,7 +214,9 @@ module spk_mmio_read #(
   assign m_mmio_arsize = 3'd3;
   assign m_mmio_arburst = 2'b01;
   assign m_mmio_aruser = {{(8 - FUNC_W) {1'b0}}, ar_user_reg};
-  assign m_mmio_arvalid = ar_active_reg && (ar_held_reg || ar_orphan_reg || (slot_ok && !ar_fenced));
+  // only a burst already offered stays on AR through a link reset
+  assign m_mmio_arvalid = !rst && ar_active_reg &&
+      (ar_held_reg || !link_reset && (ar_orphan_reg || (slot_ok && !ar_fenced)));
   assign ar_held = ar_held_reg;
   assign ar_user = ar_user_reg;
 

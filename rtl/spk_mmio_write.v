@@ -153,7 +153,7 @@ module spk_mmio_write #(
   wire w_drop_take = w_active_reg && !w_orphan_reg && !link_reset && w_drop_reg && (w_data_left_reg != 8'd0);
   wire [DATA_W-1:0] w_shifted = w_a_reg ? {mq_p_data[DATA_W-33:0], w_carry_reg} : mq_p_data;
 
-  assign mq_p_data_ready = w_load_data || w_drop_take;
+  assign mq_p_data_ready = !rst && (w_load_data || w_drop_take);
 
   wire aw_pending = aw_valid_reg && !(m_mmio_awvalid && m_mmio_awready);
   wire w_pending = (w_left_reg != 10'd0) && !(w_left_reg == 10'd1 && w_fire);
@@ -200,6 +200,20 @@ module spk_mmio_write #(
     w_held_strb_reg <= m_mmio_wstrb;
   end
 
+  // An AW first registered in the first cycle of a link reset is never shown,
+  // and its write is dropped there, because no transaction may start during
+  // the reset. An AW already offered stays up until it is taken.
+  reg  aw_held_reg;
+  wire aw_lost = link_reset && aw_valid_reg && !aw_held_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_held_reg <= 1'b0;
+    end else begin
+      aw_held_reg <= m_mmio_awvalid && !m_mmio_awready;
+    end
+  end
+
   // A link reset lets a write already on AXI finish as an orphan. Its payload
   // source is reset with the link, so the beats it has not received go out
   // with no strobe.
@@ -220,8 +234,12 @@ module spk_mmio_write #(
       end else if (w_fire && w_win_end) begin
         w_win_valid_reg <= 1'b0;
       end
-      w_orphan_reg <= w_active_reg && !w_drop_reg && !w_finish;
-      if (w_drop_reg || w_finish) w_active_reg <= 1'b0;
+      w_orphan_reg <= w_active_reg && !w_drop_reg && !w_finish && !aw_lost;
+      if (w_drop_reg || w_finish || aw_lost) w_active_reg <= 1'b0;
+      if (aw_lost) begin
+        aw_valid_reg <= 1'b0;
+        w_left_reg   <= 10'd0;
+      end
     end else begin
       if (p_fire) begin
         w_active_reg <= 1'b1;
@@ -307,11 +325,11 @@ module spk_mmio_write #(
   assign m_mmio_awsize = 3'd3;
   assign m_mmio_awburst = 2'b01;
   assign m_mmio_awuser = {{(8 - FUNC_W) {1'b0}}, aw_user_reg};
-  assign m_mmio_awvalid = aw_valid_reg;
+  assign m_mmio_awvalid = !rst && aw_valid_reg && (aw_held_reg || !link_reset);
   assign m_mmio_wdata = w_win_reg[64*w_pair_reg+:64];
   assign m_mmio_wstrb = w_held_reg ? w_held_strb_reg : strb;
   assign m_mmio_wlast = (w_left_reg == 10'd1);
-  assign m_mmio_wvalid = w_active_reg && !w_drop_reg && (w_win_valid_reg || w_orphan_reg) &&
+  assign m_mmio_wvalid = !rst && w_active_reg && !w_drop_reg && (w_win_valid_reg || w_orphan_reg) &&
       (w_left_reg != 10'd0);
 
   assign mx_w_pend = mx_w_pend_reg;
@@ -368,8 +386,8 @@ module spk_mmio_write #(
     end else if (link_reset) begin
       b_count_reg  <= 5'd0;
       done_seq_reg <= 16'd0;
-      b_owed_reg   <= b_owed_next;
-      b_stale_reg  <= b_owed_next;
+      b_owed_reg   <= b_owed_next - {{(CNT_W - 1) {1'b0}}, aw_lost};
+      b_stale_reg  <= b_owed_next - {{(CNT_W - 1) {1'b0}}, aw_lost};
     end else begin
       b_count_reg <= b_count_reg + {4'd0, b_fire && !b_stale} - {4'd0, wq_pop && !wq_head_drop};
       if (wq_pop) done_seq_reg <= done_seq_reg + 1'b1;

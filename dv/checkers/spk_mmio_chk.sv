@@ -11,6 +11,7 @@ module spk_mmio_chk #(
     input wire              link_reset,
     input wire              mq_p_valid,
     input wire              mq_p_ready,
+    input wire              mq_p_data_ready,
     input wire              mq_np_valid,
     input wire              mq_np_ready,
     input wire              np_take,
@@ -107,6 +108,9 @@ module spk_mmio_chk #(
   assert property (@(posedge clk) disable iff (rst) !rst |-> m_mmio_rready);
   a_ready_reset :
   assert property (@(posedge clk) rst || link_reset |-> !mq_p_ready && !mq_np_ready);
+  a_rst_quiet :
+  assert property (@(posedge clk) rst |-> !m_mmio_awvalid && !m_mmio_wvalid && !m_mmio_bready &&
+                   !m_mmio_arvalid && !m_mmio_rready && !mq_p_data_ready);
 
   // no AXI transaction starts during a link reset
   a_link_reset_aw :
@@ -115,6 +119,25 @@ module spk_mmio_chk #(
   a_link_reset_ar :
   assert property (@(posedge clk) disable iff (rst)
                    link_reset && !m_mmio_arvalid |=> !m_mmio_arvalid);
+  reg aw_waiting_reg;
+  reg ar_waiting_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_waiting_reg <= 1'b0;
+      ar_waiting_reg <= 1'b0;
+    end else begin
+      aw_waiting_reg <= m_mmio_awvalid && !m_mmio_awready;
+      ar_waiting_reg <= m_mmio_arvalid && !m_mmio_arready;
+    end
+  end
+
+  a_link_reset_aw_start :
+  assert property (@(posedge clk) disable iff (rst)
+                   link_reset && m_mmio_awvalid |-> aw_waiting_reg);
+  a_link_reset_ar_start :
+  assert property (@(posedge clk) disable iff (rst)
+                   link_reset && m_mmio_arvalid |-> ar_waiting_reg);
   a_link_reset_cpl :
   assert property (@(posedge clk) disable iff (rst)
                    link_reset |=> !mmio_cpl_tx_valid && !mmio_cpl_tx_data_valid);
@@ -190,6 +213,7 @@ bind spk_mmio spk_mmio_chk #(
     .link_reset            (link_reset),
     .mq_p_valid            (mq_p_valid),
     .mq_p_ready            (mq_p_ready),
+    .mq_p_data_ready       (mq_p_data_ready),
     .mq_np_valid           (mq_np_valid),
     .mq_np_ready           (mq_np_ready),
     .np_take               (np_take),

@@ -20,7 +20,9 @@ module tb_mmio;
   // --------------------------------------------------------------------------
   reg clk = 1'b0;
   reg rst = 1'b1;
-  reg link_reset = 1'b0;
+  reg link_reset_seq = 1'b0;
+  reg link_reset_start = 1'b0;
+  wire link_reset = link_reset_seq || link_reset_start;
   always #1 clk = ~clk;
 
   int cycle = 0;
@@ -291,6 +293,7 @@ module tb_mmio;
   int n_lr_w = 0;
   int n_lr_ar = 0;
   int n_lr_r = 0;
+  int n_lr_lost = 0;
 
   task automatic push_request(req_t r);
     r.reqid = 16'($urandom);
@@ -773,6 +776,8 @@ module tb_mmio;
   int n_b_err = 0;
   int b_count = 0;
   bit ar_offered = 0;
+  bit aw_waiting = 0;
+  bit ar_waiting = 0;
   int n_ar_cut = 0;
   int writes_finished[int];
   burst_t rq[$];
@@ -970,9 +975,23 @@ module tb_mmio;
 
       // Link reset: writes already accepted finish with or without strobes,
       // and only a burst already offered on AR is still issued
+      // no transaction starts during a link reset
+      if (link_reset) begin
+        check(!m_mmio_awvalid || aw_waiting, "no AW starts during a link reset");
+        check(!m_mmio_arvalid || ar_waiting, "no AR starts during a link reset");
+      end
       if (link_reset && !lr_seen) begin
         int keep;
         keep = (m_mmio_arvalid && !m_mmio_arready) ? 1 : 0;
+
+        // a write whose AW was never offered does not start
+        if (exp_aw.size() > 0 && !aw_waiting) begin
+          aw_t aw;
+          aw = exp_aw.pop_back();
+          repeat (aw.beats) void'(exp_w.pop_back());
+          wdropped[aw.windex] = 1;
+          n_lr_lost++;
+        end
         if (m_mmio_wvalid || exp_w.size() > 0) n_lr_w++;
         if (keep != 0) n_lr_ar++;
         if (rq.size() > 0) n_lr_r++;
@@ -981,6 +1000,29 @@ module tb_mmio;
         n_lreset++;
       end
       lr_seen = link_reset;
+      aw_waiting = m_mmio_awvalid && !m_mmio_awready;
+      ar_waiting = m_mmio_arvalid && !m_mmio_arready;
+    end
+  end
+
+  // In the reset mode a link reset starts in the cycle after a request is
+  // taken, so that it meets a burst about to be offered.
+  int lr_start_kind = 0;
+  int n_lr_start = 0;
+
+  always @(posedge clk) begin
+    link_reset_start <= 1'b0;
+    if (!rst && !link_reset && lr_start_kind == 1 && mq_p_valid && mq_p_ready &&
+        !msix_range(int'(mq_p_func), mq_p_addr) && !if_fence[mq_p_func]) begin
+      link_reset_start <= 1'b1;
+      lr_start_kind = 0;
+      n_lr_start++;
+    end
+    if (!rst && !link_reset && lr_start_kind == 2 && mq_np_valid && mq_np_ready &&
+        !msix_range(int'(mq_np_func), mq_np_addr) && !if_fence[mq_np_func]) begin
+      link_reset_start <= 1'b1;
+      lr_start_kind = 0;
+      n_lr_start++;
     end
   end
 
@@ -1260,6 +1302,33 @@ module tb_mmio;
   // --------------------------------------------------------------------------
 
   // --------------------------------------------------------------------------
+  // rst while AW, W and AR wait for their ready
+  // --------------------------------------------------------------------------
+  task automatic reset_under_held_beats();
+    int wait_n;
+    aw_pct = 0;
+    w_pct  = 0;
+    hold_ar = 1;
+    directed_request(1, 2, 32'h000A_1000, 16, 4'hF, 4'hF);
+    directed_request(0, 1, 32'h0009_1000, 16, 4'hF, 4'hF);
+    wait_n = 0;
+    while (wait_n < 2000 && !(m_mmio_awvalid && m_mmio_wvalid && m_mmio_arvalid)) begin
+      @(posedge clk);
+      wait_n++;
+    end
+    check(wait_n < 2000, "AW, W and AR held before rst");
+    rst <= 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    check(!m_mmio_awvalid && !m_mmio_wvalid && !m_mmio_arvalid && !m_mmio_bready &&
+          !m_mmio_rready && !mq_p_data_ready, $sformatf(
+          "first cycle of rst: awvalid %0d wvalid %0d arvalid %0d bready %0d rready %0d data ready %0d",
+          m_mmio_awvalid, m_mmio_wvalid, m_mmio_arvalid, m_mmio_bready, m_mmio_rready,
+          mq_p_data_ready));
+    repeat (3) @(posedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   bit running = 0;
@@ -1291,13 +1360,13 @@ module tb_mmio;
       fence_func = 3;
       cpl_ready_pct = 100;
     end
-    if (mode == "lreset") begin
+    if (mode == "lreset" || mode == "reset") begin
       ar_pct = 30;
       aw_pct = 40;
       r_gap  = 6;
       cpl_ready_pct = 40;
     end
-    evt_check = (mode != "lreset");
+    evt_check = (mode != "lreset" && mode != "reset");
     generate_requests();
 
     // read bursts of the reference model for known requests
@@ -1328,11 +1397,22 @@ module tb_mmio;
     // Link resets in the middle of W, AR and R bursts and of a held AW, each followed by new
     // traffic. The reset lands when the wanted burst is in flight, or after
     // 2,000 cycles without one.
-    if (mode == "lreset") begin
+    if (mode == "lreset" || mode == "reset") begin
       for (int k = 0; k < 12; k++) begin
         int wait_n;
         repeat ($urandom_range(100, 300)) @(posedge clk);
         wait_n = 0;
+
+        // reset mode: the link reset follows the next posted or non-posted take
+        if (mode == "reset") begin
+          lr_start_kind = 1 + k % 2;
+          while (wait_n < 2000 && lr_start_kind != 0) begin
+            @(posedge clk);
+            wait_n++;
+          end
+          lr_start_kind = 0;
+          repeat (2) @(posedge clk);
+        end else begin
 
         // AR is held low for the AR case, so that the reset finds a burst waiting
         hold_ar = k % 4 == 1;
@@ -1344,10 +1424,11 @@ module tb_mmio;
           @(posedge clk);
           wait_n++;
         end
-        link_reset <= 1'b1;
+        link_reset_seq <= 1'b1;
         repeat ($urandom_range(1, 3)) @(posedge clk);
         hold_ar = 0;
-        link_reset <= 1'b0;
+        link_reset_seq <= 1'b0;
+        end
         @(posedge clk);
         for (int i = 0; i < count / 4; i++) begin
           req_t r;
@@ -1458,6 +1539,12 @@ module tb_mmio;
       $display("lreset: %0d link resets, %0d in W, %0d on AR, %0d in R", n_lreset, n_lr_w,
                n_lr_ar, n_lr_r);
       check(n_lr_w > 0 && n_lr_ar > 0 && n_lr_r > 0, "link reset in W, AR and R bursts");
+    end
+    if (mode == "reset") begin
+      $display("reset: %0d link resets after a take, %0d writes not started", n_lr_start,
+               n_lr_lost);
+      check(n_lr_start == 12 && n_lr_lost > 0, "link resets after a take covered");
+      reset_under_held_beats();
     end
     $display("RESULT: %s %0d passed, %0d failed", test_name, passed, failed);
     if (failed != 0) $fatal(1, "mmio failed");
