@@ -1799,8 +1799,11 @@ While ``link_reset`` is asserted, ``s_rx_ready``, ``m_tx_valid`` and the
 credit returns are low, new DMA requests get SLVERR, no new MMIO
 transaction starts, and key loads are refused. The zeroization of every key
 starts in its first cycle and runs while it is held, so it ends within the
-bound of section 12.1 however long ``link_reset`` lasts. MMIO transactions already started finish on AXI and their
-responses are discarded. Scrub handshakes continue.
+bound of section 12.1 however long ``link_reset`` lasts. MMIO transactions
+already started finish on AXI and their responses are discarded. An AW or AR
+burst offered before ``link_reset`` is asserted stays offered until it is
+taken, and no other burst is offered while it is asserted. Scrub handshakes
+continue.
 
 In the receive path ``link_reset`` discards, from its first cycle, every TLP
 and every part of a TLP held in the parser, the router, the receive stream
