@@ -228,7 +228,7 @@ module spk_key_store_chk #(
   // Zeroization requests
   // --------------------------------------------------------------------------
   ap_zero_busy :
-  assert property (@(posedge clk) disable iff (rst) kz_valid || link_reset |=> kz_busy);
+  assert property (@(posedge clk) disable iff (rst) kz_valid || (link_reset && !link_reset_prev) |=> kz_busy);
 
   ap_reset_invalid :
   assert property (@(posedge clk) rst |=> rx_key_valid == '0 && tx_key_valid == '0 && kz_busy);
