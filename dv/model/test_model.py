@@ -1693,6 +1693,34 @@ def doe_exchange_and_abort():
     assert doe.error and not doe.mailbox
 
 
+@case
+def doe_send_without_response():
+    ep = enumerated()
+    doe = ep.cfg.doe
+    ep.config_write(0, 0x188, 1, 2, 2)
+    for dw in (0x00010001, 3, 0xBEEF):
+        ep.config_write(0, 0x190, 0xF, dw, 2)
+    ep.config_write(0, 0x188, 8, 1 << 31, 2)
+    assert doe.busy and not doe.int_status
+    assert [doe.fw_read(0x10) for _ in range(3)] == [0x00010001, 3, 0xBEEF]
+    doe.fw_write(0x08, 0)
+    assert doe.fw_write(0x04, 1) and doe.interrupts == 1
+    assert not doe.busy and not doe.ready and doe.int_status
+    assert ep.cfg.read(0, 0x18C, ep.if_info(0))[0] == 0x00000002
+    # no second vector while Interrupt Status stays set
+    for dw in (0x00010001, 2):
+        ep.config_write(0, 0x190, 0xF, dw, 2)
+    ep.config_write(0, 0x188, 8, 1 << 31, 2)
+    assert not doe.fw_write(0x04, 1) and doe.interrupts == 1
+    # and none with Interrupt Enable clear
+    ep.config_write(0, 0x18C, 1, 2, 2)
+    ep.config_write(0, 0x188, 1, 0, 2)
+    for dw in (0x00010001, 2):
+        ep.config_write(0, 0x190, 0xF, dw, 2)
+    ep.config_write(0, 0x188, 8, 1 << 31, 2)
+    assert not doe.fw_write(0x04, 1) and doe.int_status and doe.interrupts == 1
+
+
 def main():
     passed = failed = 0
     for function in CASES:

@@ -177,9 +177,9 @@ class Doe:
         self.request = None
         self.busy = False
         self.mailbox = []
-        if count == 0:
-            return False
-        self.response = self.rsp_buffer[:count]
-        self.read_pointer = 0
-        self.ready = True
+        # Busy clearing sets Interrupt Status even when no object follows
+        if count:
+            self.response = self.rsp_buffer[:count]
+            self.read_pointer = 0
+            self.ready = True
         return self.raise_status()
