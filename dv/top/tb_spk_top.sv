@@ -701,6 +701,8 @@ module tb;
   `include "spk_tb_tests_cover.svh"
   `include "spk_tb_tests_cpl.svh"
   `include "spk_tb_tests_cpl_end.svh"
+  `include "spk_tb_tests_resets.svh"
+  `include "spk_tb_tests_status.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -723,10 +725,14 @@ module tb;
   localparam int GROUP_RX       = 11;
   localparam int GROUP_COVER    = 12;
   localparam int GROUP_SWEEP    = 13;
+  localparam int GROUP_RESETS   = 14;
+  localparam int GROUP_STATUS   = 15;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
     if (cover_test(name)) return GROUP_COVER;
+    if (resets_test(name)) return GROUP_RESETS;
+    if (status_test(name)) return GROUP_STATUS;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
           "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
@@ -763,8 +769,8 @@ module tb;
   initial begin
     void'(spk_py($sformatf("0 init %s %0d", BUILD, seed)));
     wait_cycles(2);
-    apply_reset();
-    wait_zeroize();
+    apply_reset(short_power_up(test_name) ? 3 : 8);
+    if (!short_power_up(test_name)) wait_zeroize();
 
     case (group_of(test_name))
       GROUP_BASIC:
@@ -863,6 +869,14 @@ module tb;
       GROUP_COVER:
         fork
           run_test_cover(test_name);
+        join
+      GROUP_RESETS:
+        fork
+          run_test_resets(test_name);
+        join
+      GROUP_STATUS:
+        fork
+          run_test_status(test_name);
         join
       // The other fence tests, and any name that no group takes
       default:

@@ -21,7 +21,8 @@ TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh 
                 $(TOP_DIR)/spk_tb_tests_keys.svh $(TOP_DIR)/spk_tb_tests_random.svh \
                 $(TOP_DIR)/spk_tb_tests_cover.svh $(TOP_DIR)/spk_tb_tests_random_block.svh \
                 $(TOP_DIR)/spk_tb_tests_cpl.svh $(TOP_DIR)/spk_tb_tests_cpl_end.svh \
-                $(TOP_DIR)/spk_tb_tests_random_logs.svh
+                $(TOP_DIR)/spk_tb_tests_random_logs.svh $(TOP_DIR)/spk_tb_tests_resets.svh \
+                $(TOP_DIR)/spk_tb_tests_status.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -221,6 +222,23 @@ TOP_CASES += \
 TOP_CASES += \
     top-cpl-after-end:large:89:60000 \
     top-cpl-after-end-small:small:90:60000
+
+# Outputs in every cycle of rst and link_reset, zeroization under a long
+# link_reset, lock snapshots of functions never locked, KEY_STATUS after a
+# refused key load, and a DOE Send without a response
+TOP_CASES += \
+    top-reset-quiet:large:101:20000 \
+    top-reset-quiet-small:small:102:20000 \
+    top-reset-ports:large:103:400000 \
+    top-reset-ports-small:small:104:400000 \
+    top-zeroize-hold:large:105:80000 \
+    top-zeroize-hold-small:small:106:80000 \
+    top-snap-unlocked:large:107:80000 \
+    top-snap-unlocked-small:small:108:80000 \
+    top-key-refused:large:109:60000 \
+    top-key-refused-small:small:110:60000 \
+    top-doe-no-response:large:111:60000 \
+    top-doe-no-response-small:small:112:60000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
