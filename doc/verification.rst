@@ -148,6 +148,19 @@ top-mmio-errors, top-mmio-error-tail           SLVERR and DECERR read responses 
 top-firmware, top-cmd-nop                      Command errors, refused key loads, ``irq``, DOE status
 top-dma-longest, top-dma-longest-small         Longest DMA bursts under the 4 KiB rule of AXI
 top-msix-fair                                  MSI-X pick between the PF and VF 63
+top-reset-quiet, top-reset-quiet-small         Outputs in every cycle of a five-cycle power-up ``rst`` and
+                                               of a four-cycle one, requests offered during and after it
+top-reset-ports, top-reset-ports-small         Outputs in every cycle of twelve ``rst`` and ``link_reset``
+                                               events under traffic, with a W beat held at ``m_mmio``
+top-zeroize-hold, top-zeroize-hold-small       Zeroization while ``link_reset`` is held for 70 to 5,000
+                                               cycles, then new keys and stream traffic
+top-snap-unlocked, top-snap-unlocked-small     Lock snapshots of functions never locked after ``rst`` over
+                                               random RAM content, after LOCK and across ``link_reset``
+top-key-refused, top-key-refused-small         KEY_STATUS and STATUS polled back to back after a refused
+                                               KEY_CTL write
+top-doe-no-response                            DOE Send with DOE_RSP_LEN 0, Interrupt Status and the PF
+                                               vector 0 message
+top-doe-no-response-small                      The same test in the small build
 =============================================  ===========================================================
 
 The special cases of the requirements are each reached by a directed test
@@ -189,6 +202,52 @@ testbench raises ``link_reset`` is checked against the key sets from before
 the reset. From the next edge on, a stream TLP that opens under a key loaded
 before the reset is an error, because the reset zeroizes every key and
 discards the transmit queues.
+
+The reset and status tests are shaped by the rules below. The reset
+monitor samples the outputs at each rising edge before the design's
+registers update, so it sees each output as it stood late in the cycle that
+ends at that edge. The first cycle of a reset is the one in which the reset
+is driven and not yet sampled, and a registered output that falls only at
+the edge that samples the reset fails it.
+
+- top-reset-quiet holds ``rst`` for five cycles from power-up, leaves the
+  block idle for 50 cycles and holds it again for four. In every cycle of
+  ``rst`` every ready and valid output, every credit return, ``scrub_req`` and
+  ``irq`` must be low and no transfer that the testbench offers may be taken.
+  A TLP, a DMA read and write and an interrupt request are offered in the
+  third cycle of the second reset and flushed at the fourth, and another set
+  with an APB read is offered in the first cycle after it and must be served.
+- top-reset-ports runs clear and stream traffic in both directions, holds
+  ``m_mmio_wready`` low until a W beat waits, and raises ``rst`` or
+  ``link_reset`` for one to six cycles, alternating between them, twelve
+  times in all. During ``link_reset`` ``s_rx_ready``, ``m_tx_valid``,
+  ``s_msix_ready`` and the credit returns must be low, no new AW or AR may be
+  offered on ``m_mmio``, and a W beat held at its first cycle must stay
+  offered unchanged. Requests are offered in the first cycle after each reset
+  of two cycles or more and must be served.
+- top-zeroize-hold loads the keys of one stream and holds ``link_reset`` for
+  70, 200, 1,000 and 5,000 cycles, reading STATUS back to back from its first
+  cycle. The last read that shows the zeroization must be within 4,096 cycles
+  of the start of ``link_reset``, KEY_STATUS bit 2 must then read clear and
+  IRQ_STATUS bits 6 and 7 set. Keys are then loaded and stream traffic
+  checked against the model.
+- top-snap-unlocked reads the eight snapshot words of functions 0, 1,
+  FUNC_N/2 and FUNC_N-1 after ``rst`` over random RAM content, and each must
+  read zero. The functions are then bound and locked, and each word must
+  match the value built from the model's registers at LOCK, again after a
+  ``link_reset``. Functions never locked read zero throughout, and every
+  word reads zero after a second ``rst``.
+- top-key-refused writes KEY_CTL 0x100 in cycle 0, 3 and 40 of
+  ``link_reset``, and 4 and 60 cycles after a ZEROIZE ends, each after an
+  accepted load. The next APB access begins its setup phase two cycles after
+  the write's access phase. When polled back to back, KEY_STATUS must show a
+  load in progress until it shows the refusal. When STATUS bit 1 is polled
+  instead, the KEY_STATUS read after it first reads clear must show the
+  refusal. A write under ``link_reset`` must be refused.
+- top-doe-no-response enables PF vector 0 and the DOE interrupt, sends a
+  3 DW object and has firmware send it back with DOE_RSP_LEN 0, twice. Busy
+  clearing must set Interrupt Status and send one MSI-X message each time,
+  and an exchange with a response must then send one more.
 
 The receive sweeps and the full-rate test are shaped by the rules below.
 
