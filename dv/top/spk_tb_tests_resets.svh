@@ -39,7 +39,8 @@ logic [63:0] w_held_data;
 logic w_held_last;
 
 initial
-  if ($value$plusargs("test=%s", reset_watch_name)) reset_watch = resets_test(reset_watch_name);
+  if ($value$plusargs("test=%s", reset_watch_name))
+    reset_watch = resets_test(reset_watch_name) && reset_watch_name.substr(0, 9) == "top-reset";
 
 function automatic string rst_outputs();
   string text;
@@ -209,6 +210,7 @@ task automatic reset_ports_round(input int round, input bit full_reset);
   u_link.tx_ready_pct = 80;
   mixed_traffic(30, 2);
   clear_traffic(10);
+  for (int n = 0; n < 4; n++) mmio_write(0, 256);
   msix_request(0, 1);
 
   // a W beat held by wready low, then the reset in a random cycle
