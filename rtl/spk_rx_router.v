@@ -122,6 +122,7 @@ module spk_rx_router #(
     input wire [ FUNC_N*STREAM_W-1:0] if_stream,
     input wire [          FUNC_N-1:0] if_fence,
     input wire [          FUNC_N-1:0] if_rx_block,
+    input wire [          FUNC_N-1:0] if_rx_hold,
 
     // configuration fields
     input wire [         7:0] cfg_bus,
@@ -234,6 +235,7 @@ module spk_rx_router #(
       .cl_row         (cl_row),
       .if_state       (if_state),
       .if_fence       (if_fence),
+      .if_rx_hold     (if_rx_hold),
       .cfg_bus        (cfg_bus),
       .cfg_pf_bar0    (cfg_pf_bar0),
       .cfg_vf_bar0    (cfg_vf_bar0),

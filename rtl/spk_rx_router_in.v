@@ -64,6 +64,7 @@ module spk_rx_router_in #(
     // interface state and configuration fields
     input wire [FUNC_N*`SPK_IF_W-1:0] if_state,
     input wire [          FUNC_N-1:0] if_fence,
+    input wire [          FUNC_N-1:0] if_rx_hold,
     input wire [                 7:0] cfg_bus,
     // BAR bases are aligned to their apertures, the low bits read zero
     /* verilator lint_off UNUSEDSIGNAL */
@@ -141,10 +142,11 @@ module spk_rx_router_in #(
   wire [SEG_N-1:0] seg_en;
   wire             split_need;
   wire             cpl_hold;
+  wire             req_hold;
   // The output ready enters last, so that it meets the stage 1 enables
   // through one gate and its own buffer tree.
   wire             s1_free = !r1_valid_reg || r1_adv_idle || (r1_adv_ready && rtr_ready);
-  wire             s1_take = rxp_valid && s1_free && !flush && !cpl_hold;
+  wire             s1_take = rxp_valid && s1_free && !flush && !cpl_hold && !req_hold;
 
   generate
     if (SEG_N > 1) begin : g_split
@@ -161,7 +163,7 @@ module spk_rx_router_in #(
     end
   endgenerate
 
-  assign rxp_ready = s1_free && !flush && !cpl_hold && (!split_need || split_reg);
+  assign rxp_ready = s1_free && !flush && !cpl_hold && !req_hold && (!split_need || split_reg);
 
   always @(posedge clk) begin
     if (flush) begin
@@ -191,6 +193,7 @@ module spk_rx_router_in #(
   wire [       SEG_N-1:0] vf_near;
   wire [     SEG_N*8-1:0] vf_index;
   wire [       SEG_N-1:0] busy_valid;
+  wire [       SEG_N-1:0] held;
   wire [SEG_N*FUNC_W-1:0] busy_func;
   wire [SEG_N*FUNC_W-1:0] cand_func;
   // Decoded before the stage register, so that the state lookups of stage 2
@@ -296,6 +299,13 @@ module spk_rx_router_in #(
           (raw[4:0] == `SPK_TYPE_CAS);
       assign busy_func[g*FUNC_W+:FUNC_W] = (is_mem || (bar_routed && mem_known)) ? mem_func :
           cfg_go[g] ? target_id[FUNC_W-1:0] : {FUNC_W{1'b0}};
+
+      // Requests of a function held by a waiting command stay here, so
+      // that they are decided under the state the command leaves
+      wire hold_mem = |(if_rx_hold & cand_onehot[g*FUNC_N+:FUNC_N]);
+      wire hold_cfg = if_rx_hold[target_id[FUNC_W-1:0]];
+      assign held[g] = busy_valid[g] && ((is_mem || (bar_routed && mem_known)) ? hold_mem :
+                                         cfg_go[g] ? hold_cfg : if_rx_hold[0]);
     end
   endgenerate
 
@@ -356,6 +366,7 @@ module spk_rx_router_in #(
   // that it sees the new state and fence and its bytes count toward an
   // orphaned tag.
   assign cpl_hold = evt_valid_reg && (|(beat_cpl & seg_en));
+  assign req_hold = |held;
 
   assign err_evt_valid = evt_valid_reg;
   assign err_evt_func  = evt_func_reg;

@@ -25,6 +25,7 @@ module spk_tdi_func #(
     input wire                cmd_fail,
     input wire                cmd_stream_off,
     input wire                cmd_hold,
+    input wire                cmd_snap,
 
     // state of the command function
     output reg  [`SPK_IF_W-1:0] cmd_if_state,
@@ -75,6 +76,7 @@ module spk_tdi_func #(
     output wire [             FUNC_N-1:0] if_fence,
     output wire [             FUNC_N-1:0] if_dma_block,
     output wire [             FUNC_N-1:0] if_rx_block,
+    output wire [             FUNC_N-1:0] if_rx_hold,
     output wire [FUNC_N*`SPK_CAUSE_W-1:0] if_cause,
     output wire [             FUNC_N-1:0] if_wait,
 
@@ -118,6 +120,8 @@ module spk_tdi_func #(
   reg [FUNC_N-1:0] dma_block_next;
   reg [FUNC_N-1:0] wait_reg;
   reg [FUNC_N-1:0] wait_next;
+  reg [FUNC_N-1:0] hold_reg;
+  reg [FUNC_N-1:0] hold_next;
   reg [2*FUNC_N-1:0] settle_reg;
   reg [2*FUNC_N-1:0] settle_next;
   reg [2*FUNC_N-1:0] scrub_reg;
@@ -152,7 +156,8 @@ module spk_tdi_func #(
       cmd_if_fence     = cmd_if_fence | (fence_reg[c] && func_sel_reg[c]);
       cmd_if_flr       = cmd_if_flr | (flr_pend_reg[c] && func_sel_reg[c]);
       cmd_if_quiet     = cmd_if_quiet | (quiescent[c] && func_sel_reg[c]);
-      cmd_if_settled   = cmd_if_settled | (settle_reg[c*2+:2] == SETTLE_LAST && func_sel_reg[c]);
+      cmd_if_settled   = cmd_if_settled |
+          (settle_reg[c*2+:2] == SETTLE_LAST && hold_reg[c] && func_sel_reg[c]);
       cmd_if_scrubbed  = cmd_if_scrubbed | (scrub_reg[c*2+:2] == SC_DONE && func_sel_reg[c]);
       cmd_bound_usable = cmd_bound_usable | (func_usable[c] && func_sel_reg[c]);
     end
@@ -200,6 +205,25 @@ module spk_tdi_func #(
     end
   end
   assign lock_abort = |(lock_blocked & func_sel_reg) || cmd_flr_start || cmd_pf_reset || link_reset;
+
+  // --------------------------------------------------------------------------
+  // Receive hold
+  // --------------------------------------------------------------------------
+  // The router holds the requests of a waiting function at its first stage
+  // while the function is quiescent. LOCK holds from the start of its wait,
+  // STOP and UNLOCK only once the scrub is done, so a long scrub does not
+  // stall the link. The hold stays up once quiescence has settled, until
+  // the command has ended.
+  reg [FUNC_N-1:0] hold_want;
+  integer h;
+  always @(*) begin
+    for (h = 0; h < FUNC_N; h = h + 1) begin
+      hold_want[h] = cmd_hold && func_sel_reg[h] && (!stop_op || scrub_reg[h*2+:2] == SC_DONE);
+      hold_next[h] = hold_want[h] && !link_reset &&
+          ((rx_block_reg[h] && dma_block_reg[h] && quiescent[h]) ||
+           (hold_reg[h] && (settle_reg[h*2+:2] == SETTLE_LAST || cmd_snap)));
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Per-function next state
@@ -301,8 +325,12 @@ module spk_tdi_func #(
         bound_next[f] = 1'b0;
       end
 
-      // quiescence with the blocks up
-      if (rx_block_reg[f] && dma_block_reg[f] && quiescent[f]) begin
+      // Quiescence with the blocks up. For the function of a waiting command
+      // it counts only while the router holds the function's requests, so no
+      // request is decided between the last counted cycle and the command's
+      // state change.
+      if (rx_block_reg[f] && dma_block_reg[f] && quiescent[f] &&
+          (hold_reg[f] || !hold_want[f])) begin
         if (settle_reg[f*2+:2] != SETTLE_LAST) begin
           settle_next[f*2+:2] = settle_reg[f*2+:2] + 2'd1;
         end
@@ -370,6 +398,7 @@ module spk_tdi_func #(
       rx_block_reg    <= {FUNC_N{1'b0}};
       dma_block_reg   <= {FUNC_N{1'b0}};
       wait_reg        <= {FUNC_N{1'b0}};
+      hold_reg        <= {FUNC_N{1'b0}};
       settle_reg      <= {2 * FUNC_N{1'b0}};
       scrub_reg       <= {2 * FUNC_N{1'b0}};
       flr_valid_reg   <= 1'b0;
@@ -387,6 +416,7 @@ module spk_tdi_func #(
       rx_block_reg    <= rx_block_next;
       dma_block_reg   <= dma_block_next;
       wait_reg        <= wait_next;
+      hold_reg        <= hold_next;
       settle_reg      <= settle_next;
       scrub_reg       <= scrub_next;
       error_evt_reg   <= |to_error;
@@ -434,6 +464,7 @@ module spk_tdi_func #(
   assign if_fence        = fence_reg;
   assign if_dma_block    = dma_block_reg;
   assign if_rx_block     = rx_block_reg;
+  assign if_rx_hold      = hold_reg;
   assign if_cause        = cause_reg;
   assign if_wait         = wait_reg;
   assign evt_if_error    = error_evt_reg;

@@ -444,6 +444,7 @@ module spk_top #(
   wire [                    FUNC_N-1:0] if_fence;
   wire [                    FUNC_N-1:0] if_dma_block;
   wire [                    FUNC_N-1:0] if_rx_block;
+  wire [                    FUNC_N-1:0] if_rx_hold;
   wire [       FUNC_N*`SPK_CAUSE_W-1:0] if_cause;
   wire [                    FUNC_N-1:0] if_wait;
   wire [                    FUNC_N-1:0] if_quiescent;
@@ -744,6 +745,7 @@ module spk_top #(
       .if_stream          (if_stream),
       .if_fence           (if_fence),
       .if_rx_block        (if_rx_block),
+      .if_rx_hold         (if_rx_hold),
       .cfg_bus            (cfg_bus),
       .cfg_mem_en         (cfg_mem_en),
       .cfg_mps            (cfg_mps),
@@ -1569,6 +1571,7 @@ module spk_top #(
       .if_fence       (if_fence),
       .if_dma_block   (if_dma_block),
       .if_rx_block    (if_rx_block),
+      .if_rx_hold     (if_rx_hold),
       .if_cause       (if_cause),
       .if_wait        (if_wait),
       .if_quiescent   (if_quiescent),
