@@ -453,7 +453,8 @@ module spk_tdi_func #(
   genvar q;
   generate
     for (q = 0; q < FUNC_N; q = q + 1) begin : g_scrub
-      assign scrub_req[q] = scrub_reg[q*2+:2] == SC_REQ;
+      // Gated by rst, because the register falls only at the first edge of it
+      assign scrub_req[q] = scrub_reg[q*2+:2] == SC_REQ && !rst;
     end
   endgenerate
 
