@@ -41,6 +41,9 @@ module spk_tdi_chk #(
   a_snap_done :
   assert property (@(posedge clk) disable iff (rst) snap_req_valid && snap_req_ready |=> ##1 cmd_done);
 
+  a_scrub_reset :
+  assert property (@(posedge clk) rst |-> scrub_req == '0);
+
   a_flr_hold :
   assert property (@(posedge clk) disable iff (rst)
     flr_reset_valid && !flr_reset_ready |=> flr_reset_valid);

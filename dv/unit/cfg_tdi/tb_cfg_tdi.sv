@@ -112,6 +112,7 @@ module tb_cfg_tdi;
   logic [  FUNC_N-1:0] scrub_ack = '0;
   wire  [FUNC_N*2-1:0] if_state;
   wire [FUNC_N-1:0] if_bound, if_fence, if_dma_block, if_rx_block, if_wait, if_quiescent;
+  wire [FUNC_N-1:0] if_rx_hold;
   wire [FUNC_N*STREAM_W-1:0] if_stream;
   wire [FUNC_N*3-1:0] if_cause;
   wire [STREAM_N-1:0] stream_active, stream_failed, stream_tx_set;
@@ -332,6 +333,7 @@ module tb_cfg_tdi;
       .if_fence(if_fence),
       .if_dma_block(if_dma_block),
       .if_rx_block(if_rx_block),
+      .if_rx_hold(if_rx_hold),
       .if_cause(if_cause),
       .if_wait(if_wait),
       .if_quiescent(if_quiescent),

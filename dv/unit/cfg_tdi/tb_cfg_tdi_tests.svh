@@ -1139,6 +1139,175 @@ task automatic test_reset_midway();
   expect_read(0, R_ID, 32'hFFFF_FFFF, 32'h5350_1234, "first configuration read after reset");
 endtask
 
+// --------------------------------------------------------------------------
+// Configuration writes racing LOCK and UNLOCK of their function
+// --------------------------------------------------------------------------
+// Router stand-in that takes a write only in a cycle in which its function is
+// not held, counts it busy from the cycle after and until its completion has
+// been taken, and raises the locked-field event in the cycle after the take.
+task automatic race_write(input int f, input int r, input logic [3:0] be, input logic [31:0] d,
+                          output logic [1:0] decision);
+  bit vfs, all;
+  int n;
+  @(negedge clk);
+  while (if_rx_hold[f]) @(negedge clk);
+  wf_valid = 1'b1;
+  wf_func  = f[FUNC_W-1:0];
+  wf_reg   = r[9:0];
+  wf_be    = be;
+  wf_data  = d;
+  wf_bus   = host_bus;
+  #0.2;
+  decision = wf_decision;
+  vfs      = wf_vfs;
+  all      = wf_all;
+  @(negedge clk);
+  wf_valid      = 1'b0;
+  rx_busy[f]    = 1'b1;
+  err_evt_valid = decision == ERROR || vfs || all;
+  err_evt_func  = f[FUNC_W-1:0];
+  err_evt_vfs   = vfs;
+  err_evt_all   = all;
+  err_evt_flr   = decision == ERROR && wf_flr;
+  @(negedge clk);
+  err_evt_valid = 1'b0;
+  cfg_req_valid = 1'b1;
+  cfg_req_write = 1'b1;
+  cfg_req_func  = f[FUNC_W-1:0];
+  cfg_req_reg   = r[9:0];
+  cfg_req_be    = be;
+  cfg_req_data  = d;
+  cfg_req_reqid = 16'h0008;
+  cfg_req_tag   = next_tag;
+  cfg_req_wf    = decision;
+  cfg_req_bus   = host_bus;
+  next_tag      = next_tag + 8'd1;
+  n = 0;
+  while (!cfg_req_ready && n < 1000) begin
+    @(negedge clk);
+    n++;
+  end
+  @(negedge clk);
+  cfg_req_valid = 1'b0;
+  n = 0;
+  while (cpl_hdr_q.size() == 0 && n < 1000) begin
+    @(negedge clk);
+    n++;
+  end
+  rx_busy[f] = 1'b0;
+  check(cpl_hdr_q.size() != 0, "racing write completed");
+  void'(cpl_hdr_q.pop_front());
+  void'(cpl_func_q.pop_front());
+endtask
+
+// Cycles in which a function changed state while not quiescent
+int race_unquiet = 0;
+always @(posedge clk) begin
+  for (int f = 0; f < FUNC_N; f++) begin
+    if (!rst && u_tdi.u_func.state_next[f*2+:2] != if_state[f*2+:2] &&
+        (u_tdi.u_func.state_next[f*2+:2] == LOCKED ||
+         u_tdi.u_func.state_next[f*2+:2] == UNLOCKED) && !if_quiescent[f]) begin
+      race_unquiet <= race_unquiet + 1;
+    end
+  end
+end
+
+// The write is offered at the filter port delay cycles after the CMD
+// transfer starts, or before it for a negative delay
+task automatic race_start(input logic [3:0] op, input int f, input int r, input logic [3:0] be,
+                          input logic [31:0] d, input int delay, output logic [1:0] decision,
+                          output logic [3:0] status);
+  fork
+    begin
+      if (delay < 0) wait_cycles(-delay);
+      cmd_issue(op, f, 0, 0);
+    end
+    begin
+      if (delay > 0) wait_cycles(delay);
+      race_write(f, r, be, d, decision);
+    end
+  join
+  cmd_wait(status);
+endtask
+
+task automatic test_lock_race();
+  int unquiet_start;
+  int applied = 0, filtered = 0;
+  logic [31:0] devctl, word;
+  expect_write(0, R_NUMVF, 4'h3, 32'h0000_0007, ALLOW, "race NumVFs 7");
+  expect_write(0, R_SRIOV_CTRL, 4'h1, 32'h0000_0019, ALLOW, "race VF Enable");
+  stream_on(0);
+
+  // EXT_TAG flipped in DEVCTL of VF 2, an error-class field while locked
+  for (int delay = -4; delay <= 18; delay++) begin
+    cmd(OP_BIND, 2, 0, 0, ST_OK, $sformatf("race delay %0d: BIND 2 0", delay));
+    expect_read(2, R_DEVCTL, 32'h0000_FFFF, DEVCTL_DEFAULT, "race: DEVCTL before");
+    unquiet_start = race_unquiet;
+    race_start(OP_LOCK, 2, R_DEVCTL, 4'h3, DEVCTL_DEFAULT ^ 32'h0100, delay, dec, st);
+    wait_cycles(4);
+    cfg_read(2, R_DEVCTL, devctl);
+    snap_read(2, 1, word);
+    check(race_unquiet == unquiet_start,
+          $sformatf("race delay %0d: LOCK while a request of VF 2 was in flight", delay));
+    check(st == ST_OK, $sformatf("race delay %0d: LOCK status %0d", delay, st));
+    if (dec == ALLOW) begin
+      applied++;
+      check(state_of(2) == LOCKED && devctl[15:0] == 16'h2810 && word[15:4] == 12'h281,
+            $sformatf("race delay %0d: unlocked write lost: state %0d DEVCTL %04x word 1 %08x",
+                      delay, state_of(2), devctl[15:0], word));
+    end else begin
+      filtered++;
+      check(dec == ERROR && state_of(2) == IF_ERROR && cause_of(2) == CAUSE_LOCKED_WR &&
+            devctl[15:0] == 16'h2910 && word[15:4] == 12'h291,
+            $sformatf("race delay %0d: locked write: decision %0d state %0d cause %0d DEVCTL %04x",
+                      delay, dec, state_of(2), cause_of(2), devctl[15:0]));
+    end
+    cmd(OP_UNLOCK, 2, 0, 0, ST_OK, $sformatf("race delay %0d: UNLOCK 2", delay));
+    expect_write(2, R_DEVCTL, 4'h3, DEVCTL_DEFAULT, ALLOW, "race: DEVCTL restored");
+  end
+  check(applied != 0 && filtered != 0,
+        $sformatf("race outcomes: %0d applied, %0d filtered as locked", applied, filtered));
+
+  // An allowed field written as UNLOCK returns VF 2 to CONFIG_UNLOCKED
+  for (int delay = -4; delay <= 24; delay++) begin
+    bind_lock(2, 0);
+    unquiet_start = race_unquiet;
+    race_start(OP_UNLOCK, 2, R_DEVCTL, 4'h1, DEVCTL_DEFAULT | 32'h0001, delay, dec, st);
+    wait_cycles(4);
+    cfg_read(2, R_DEVCTL, devctl);
+    check(race_unquiet == unquiet_start,
+          $sformatf("race delay %0d: UNLOCK while a request of VF 2 was in flight", delay));
+    check(st == ST_OK && state_of(2) == UNLOCKED && dec == ALLOW && devctl[15:0] == 16'h2911,
+          $sformatf("race delay %0d: UNLOCK status %0d state %0d decision %0d DEVCTL %04x",
+                    delay, st, state_of(2), dec, devctl[15:0]));
+    expect_write(2, R_DEVCTL, 4'h3, DEVCTL_DEFAULT, ALLOW, "race: DEVCTL restored");
+  end
+  cmd(OP_STREAM_OFF, 0, 0, 0, ST_OK, "STREAM_OFF after the race cases");
+endtask
+
+// --------------------------------------------------------------------------
+// scrub_req in the first cycle of rst
+// --------------------------------------------------------------------------
+task automatic test_scrub_reset();
+  int n = 0;
+  stream_on(1);
+  bind_lock(3, 1);
+  scrub_auto = 1'b0;
+  cmd(OP_FAIL, 3, 0, 0, ST_OK, "FAIL 3 for the scrub reset case");
+  while (!scrub_req[3] && n < 100) begin
+    @(negedge clk);
+    n++;
+  end
+  check(scrub_req[3], "scrub requested after FAIL");
+  rst = 1'b1;
+  #0.2;
+  check(scrub_req == '0, "scrub_req low in the first cycle of rst");
+  wait_cycles(4);
+  check(scrub_req == '0, "scrub_req low while rst is held");
+  rst = 1'b0;
+  scrub_auto = 1'b1;
+endtask
+
 initial begin
   for (int f = 0; f < FUNC_N; f++) error_cycle[f] = -1;
   reset_all();
@@ -1164,6 +1333,8 @@ initial begin
   test_wait_refusal();
   test_apb();
   test_reset_midway();
+  test_lock_race();
+  test_scrub_reset();
   $display("RESULT: %s %0d passed, %0d failed", NAME, npass, nfail);
   if (nfail != 0) $fatal(1, "%0d checks failed", nfail);
   $finish;
