@@ -235,6 +235,7 @@ module tb_rx_router;
       .if_stream          (if_stream),
       .if_fence           (if_fence),
       .if_rx_block        ({FUNC_N{1'b0}}),
+      .if_rx_hold         (rx_hold),
       .cfg_bus            (cfg_bus),
       .cfg_mem_en         (cfg_mem_en),
       .cfg_mps            (cfg_mps),
@@ -764,6 +765,34 @@ module tb_rx_router;
     repeat (10) @(posedge clk);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Receive hold: random holds of single functions during the random mix
+  // --------------------------------------------------------------------------
+  // A request of a held function must stay at the first stage. Holds only
+  // delay, so the expected routing and its order are unchanged.
+  logic [FUNC_N-1:0] rx_hold = '0;
+  bit hold_random = 0;
+  int hold_stalls = 0;
+
+  always @(posedge clk) begin
+    if (!hold_random) begin
+      rx_hold <= '0;
+    end else if ($urandom_range(99) < 8) begin
+      rx_hold <= rx_hold ^ (FUNC_N'(1) << $urandom_range(FUNC_N - 1));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && !link_reset && u_router.u_in.s1_take) begin
+      for (int s = 0; s < SEG_N; s++) begin
+        if (u_router.u_in.busy_valid[s] && rx_hold[u_router.u_in.busy_func[s*FUNC_W+:FUNC_W]])
+          fail($sformatf("request of held function %0d taken in segment %0d",
+                         u_router.u_in.busy_func[s*FUNC_W+:FUNC_W], s));
+      end
+    end
+    if (!rst && rxp_valid && u_router.u_in.s1_free && u_router.u_in.req_hold) hold_stalls++;
+  end
+
   int mwr_latency;
   int fence_latency;
 
@@ -779,9 +808,13 @@ module tb_rx_router;
     @(posedge clk);
     rst <= 1'b0;
 
-    // Random mix with gaps and backpressure on every output
+    // Random mix with gaps, backpressure on every output and random holds
+    hold_random = 1;
     drive(0, probe_beat, 1'b1);
+    hold_random = 0;
     wait_idle();
+    if (hold_stalls == 0) fail("no request met a receive hold");
+    else passed++;
     if (rtr_rx_busy != 0) fail("busy while idle");
     count_lookups = 0;
     if (fence_lookups != exp_fence_lookups)
