@@ -336,6 +336,7 @@ module spk_prove_locked_field #(
       .if_fence       (),
       .if_dma_block   (),
       .if_rx_block    (),
+      .if_rx_hold     (),
       .if_cause       (),
       .if_wait        (),
       .if_quiescent   (),
