@@ -1002,7 +1002,8 @@ A function is quiescent when all of the conditions below hold.
 - It has no TLP in the transmit queues or the transmit pipeline.
 - It has no read tag outstanding or orphaned.
 - It has no received request in the router, the receive pipeline or the
-  receive buffers.
+  receive buffers. A request counts from the cycle after the router's first
+  stage takes it.
 - It has no unfinished transaction on either AXI port.
 - The MSI-X unit holds no table access, table completion or interrupt
   message of it that has not yet entered the transmit queues. A pending bit
@@ -1012,6 +1013,16 @@ LOCK, STOP and UNLOCK wait for quiescence. BIND and STREAM_OFF require it of
 the functions they bind or unbind and fail otherwise. While a function waits,
 its new requests are refused in both directions: DMA gets SLVERR, and host memory requests are
 rejected as in section 8.1. IF_STATUS shows the wait in bit 13.
+
+Once a function that LOCK waits for is quiescent, or one that STOP or UNLOCK
+waits for is quiescent with its scrub done, the router holds every request
+of that function before the write filter. Completions are not held.
+Quiescence then counts for the command only over 3 cycles under the hold,
+and from then on the hold stays until the command ends, so a held request is
+decided under the state that the command leaves. A function that stops
+being quiescent before the count ends has its hold dropped in the next
+cycle, and the count starts again. A held request also holds the TLPs
+received behind it.
 
 6.3 Fences and scrub
 --------------------
@@ -1754,9 +1765,13 @@ An MMIO read and a posted write to the same accelerator address
    and returns the written data. A read that arrives before the write may
    return either value.
 
-A configuration write and LOCK of its function
-   A write accepted before the snapshot is taken is filtered as unlocked and
-   is recorded in the snapshot. A later write is filtered as locked.
+A configuration write and LOCK, STOP or UNLOCK of its function
+   A write that the router takes before it holds the function's requests
+   (section 6.2) is filtered as unlocked, applied before the snapshot is
+   taken and recorded in it. A later write is held until the function is
+   CONFIG_LOCKED and is filtered as locked. A write that meets STOP or
+   UNLOCK is filtered under the old state and applied before the function
+   returns to CONFIG_UNLOCKED, or is held and filtered as unlocked.
 
 A fence and a DMA write burst in progress
    The burst accepts all its W beats. Its TLPs that were queued are discarded
