@@ -132,6 +132,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_BLOCK_BC)
 # GCM's BC hold slack from the estimate's margin to -2.7 ps without it.
 export HOLD_SLACK_MARGIN = 20
 
+# Extraction after routing took 24 ps of BC hold from the repaired paths of
+# the small key store, which left it at -3.7 ps with the common margin.
+ifeq ($(DESIGN_NICKNAME),key_store_small)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
