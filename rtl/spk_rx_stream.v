@@ -564,10 +564,14 @@ module spk_rx_stream #(
     end
   end
 
-  assign rx_fc_ph_ret  = ph_ret;
-  assign rx_fc_pd_ret  = pd_ret;
-  assign rx_fc_nph_ret = nph_ret;
-  assign rx_fc_npd_ret = npd_ret;
+  // The reset is synchronous and the pending registers clear only at its
+  // first edge, so the returns are gated by it directly. A return cut off
+  // this way is lost with the pending count, as the controller restarts its
+  // flow control.
+  assign rx_fc_ph_ret  = ph_ret && !flush;
+  assign rx_fc_pd_ret  = flush ? 5'd0 : pd_ret;
+  assign rx_fc_nph_ret = nph_ret && !flush;
+  assign rx_fc_npd_ret = flush ? 5'd0 : npd_ret;
 
   // --------------------------------------------------------------------------
   // Requests held per function
