@@ -111,6 +111,7 @@ module spk_rx_stream_in #(
   // --------------------------------------------------------------------------
   // Record fields (see spk_rx_stream_rec)
   // --------------------------------------------------------------------------
+  localparam R_MSG = 0;
   localparam R_FUNC = 102;
   localparam R_STREAM = R_FUNC + FUNC_W;
   localparam R_KEY = R_STREAM + STREAM_W;
@@ -387,6 +388,8 @@ module spk_rx_stream_in #(
       .rd_en           (in_fire && msg_here),
       .rd_key          (c_rec[msg_ctx][R_KEY+:KEY_W]),
       .msg_ctr         (msg_ctr),
+      .open_bad        (dec_val[0] && !dec_new[0] && dec_end[0] && dec_bad[0] && c_rec[0][R_MSG]),
+      .msg_bad         (msg_here && dec_end[msg_ctx] && dec_bad[msg_ctx]),
       .s1_key          (s1_key),
       .s1_stream       (s1_stream),
       .lk_fire         (lk_fire),
@@ -407,9 +410,6 @@ module spk_rx_stream_in #(
   // --------------------------------------------------------------------------
   // Stage 1 update
   // --------------------------------------------------------------------------
-  localparam [$clog2(BYTES)-1:0] SOP_BYTE0 = 4 * AAD_LANE0;
-  localparam [$clog2(BYTES)-1:0] SOP_BYTE1 = 4 * AAD_LANE1;
-
   always @(posedge clk) begin
     if (rst) begin
       s1_valid_reg <= 1'b0;
@@ -497,6 +497,9 @@ module spk_rx_stream_in #(
   // --------------------------------------------------------------------------
   // GCM drive
   // --------------------------------------------------------------------------
+  localparam [$clog2(BYTES)-1:0] SOP_BYTE0 = 4 * AAD_LANE0;
+  localparam [$clog2(BYTES)-1:0] SOP_BYTE1 = 4 * AAD_LANE1;
+
   wire [BYTES-1:0] aad_mask;
   wire [BYTES-1:0] text_mask;
 

@@ -23,6 +23,10 @@ module spk_rx_stream_lookup #(
     input wire [KEY_W-1:0] rd_key,
     input wire [     63:0] msg_ctr,
 
+    // malformed frame ends of the entering beat
+    input wire open_bad,
+    input wire msg_bad,
+
     // message in stage 1, looked up as its first beat enters the GCM
     input  wire [   KEY_W-1:0] s1_key,
     input  wire [STREAM_W-1:0] s1_stream,
@@ -85,6 +89,7 @@ module spk_rx_stream_lookup #(
   reg s1_exp_fwd_reg;
   reg [CTR_W-1:0] s1_exp_fwd_value_reg;
   reg s1_exh_reg;
+  reg s1_msg_bad_reg;
   reg [KEY_N-1:0] exh_reg;
   reg [KEY_N-1:0] written_reg;
   reg park_valid_reg;
@@ -131,24 +136,60 @@ module spk_rx_stream_lookup #(
   wire ctr_wr = lk_fire && lk_ok_now;
   wire ctr_set_hit_s1 = rx_ctr_set_valid && (rx_ctr_set_key == s1_key);
 
+  // --------------------------------------------------------------------------
+  // Pending advance
+  // --------------------------------------------------------------------------
+  // A malformed TLP moves no counter, and its frame may end beats after its
+  // lookup. A passed lookup therefore leaves its advance pending, and the
+  // advance is dropped when the beat that ends the frame malformed enters
+  // stage 1. A pending advance is written at the next lookup, so the table
+  // keeps one write per lookup and the park below still covers every clash.
+  // A key-load start for its key drops it, as the start wins.
+  reg             pend_valid_reg;
+  reg [KEY_W-1:0] pend_key_reg;
+  reg [CTR_W-1:0] pend_value_reg;
+  reg             pend_exh_reg;
+
+  wire drop_open = in_fire && open_bad;
+  wire pend_hit_set = rx_ctr_set_valid && (rx_ctr_set_key == pend_key_reg);
+  wire pend_new = ctr_wr && !ctr_set_hit_s1 && !s1_msg_bad_reg && !drop_open;
+  wire pend_wr = lk_fire && pend_valid_reg && !pend_hit_set;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pend_valid_reg <= 1'b0;
+    end else if (lk_fire) begin
+      pend_valid_reg <= pend_new;
+    end else if (drop_open || pend_hit_set) begin
+      pend_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lk_fire) begin
+      pend_key_reg   <= s1_key;
+      pend_value_reg <= s1_ctr_inc;
+      pend_exh_reg   <= s1_ctr_last;
+    end
+  end
+
   // Counters sit in a 1R1W register file, with flops for the exhausted flag
   // and for a written flag, because an entry never written since reset reads
-  // as zero. The key-load start and the message's increment share the write
-  // port. The start goes first and a clashing increment is parked for a
-  // cycle, during which no message is issued.
-  wire inc_wr = ctr_wr && !ctr_set_hit_s1;
+  // as zero. The key-load start and the pending write share the write port.
+  // The start goes first and a clashing write is parked for a cycle, during
+  // which no message is issued.
   wire park_hit_set = rx_ctr_set_valid && (rx_ctr_set_key == park_key_reg);
 
-  wire ram_wr_en = rx_ctr_set_valid || park_valid_reg || inc_wr;
+  wire ram_wr_en = rx_ctr_set_valid || park_valid_reg || pend_wr;
   wire [KEY_W-1:0] ram_wr_key = rx_ctr_set_valid ? rx_ctr_set_key :
-      park_valid_reg ? park_key_reg : s1_key;
+      park_valid_reg ? park_key_reg : pend_key_reg;
   wire [CTR_W-1:0] ram_wr_value = rx_ctr_set_valid ? rx_ctr_set_value :
-      park_valid_reg ? park_value_reg : s1_ctr_inc;
+      park_valid_reg ? park_value_reg : pend_value_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       park_valid_reg <= 1'b0;
-    end else if (rx_ctr_set_valid && inc_wr) begin
+    end else if (rx_ctr_set_valid && pend_wr) begin
       park_valid_reg <= 1'b1;
     end else if (!rx_ctr_set_valid || park_hit_set) begin
       park_valid_reg <= 1'b0;
@@ -156,16 +197,23 @@ module spk_rx_stream_lookup #(
   end
 
   always @(posedge clk) begin
-    if (rx_ctr_set_valid && inc_wr) begin
-      park_key_reg   <= s1_key;
-      park_value_reg <= s1_ctr_inc;
+    if (rx_ctr_set_valid && pend_wr) begin
+      park_key_reg   <= pend_key_reg;
+      park_value_reg <= pend_value_reg;
     end
   end
 
-  // read for the arriving stream TLP, bypassing writes not yet in the RAM
+  // Read for the arriving stream TLP, bypassing writes not yet in the RAM.
+  // When the arriving beat ends the open TLP malformed, the advance of that
+  // TLP is skipped, whether its lookup is made now or was made earlier, and
+  // the read falls through to the value the TLP itself was checked against.
   reg rd_fwd;
   reg [CTR_W-1:0] rd_fwd_value;
   reg rd_exh;
+
+  wire rd_hit_s1 = ctr_wr && !ctr_set_hit_s1 && !s1_msg_bad_reg && !open_bad &&
+      s1_key == rd_key;
+  wire rd_hit_pend = pend_valid_reg && !(open_bad && !lk_fire) && pend_key_reg == rd_key;
 
   always @* begin
     rd_fwd = 1'b1;
@@ -174,9 +222,12 @@ module spk_rx_stream_lookup #(
     if (rx_ctr_set_valid && rx_ctr_set_key == rd_key) begin
       rd_fwd_value = rx_ctr_set_value;
       rd_exh = 1'b0;
-    end else if (inc_wr && s1_key == rd_key) begin
+    end else if (rd_hit_s1) begin
       rd_fwd_value = s1_ctr_inc;
       rd_exh = s1_ctr_last;
+    end else if (rd_hit_pend) begin
+      rd_fwd_value = pend_value_reg;
+      rd_exh = pend_exh_reg;
     end else if (park_valid_reg && park_key_reg == rd_key) begin
       rd_fwd_value = park_value_reg;
     end else if (written_reg[rd_key]) begin
@@ -202,9 +253,9 @@ module spk_rx_stream_lookup #(
       exh_reg <= {KEY_N{1'b0}};
       written_reg <= {KEY_N{1'b0}};
     end else begin
-      if (inc_wr) begin
-        exh_reg[s1_key] <= s1_ctr_last;
-        written_reg[s1_key] <= 1'b1;
+      if (pend_wr) begin
+        exh_reg[pend_key_reg] <= pend_exh_reg;
+        written_reg[pend_key_reg] <= 1'b1;
       end
       if (rx_ctr_set_valid) begin
         exh_reg[rx_ctr_set_key] <= 1'b0;
@@ -220,6 +271,7 @@ module spk_rx_stream_lookup #(
       s1_exp_fwd_reg <= rd_fwd;
       s1_exp_fwd_value_reg <= rd_fwd_value;
       s1_exh_reg <= rd_exh;
+      s1_msg_bad_reg <= msg_bad;
     end else if (ctr_set_hit_s1) begin
       s1_exp_fwd_reg <= 1'b1;
       s1_exp_fwd_value_reg <= rx_ctr_set_value;

@@ -283,18 +283,28 @@ module spk_rx_stream_lookup_chk (
     input wire clk,
     input wire rst,
     input wire park_valid_reg,
-    input wire inc_wr,
+    input wire pend_wr,
+    input wire pend_valid_reg,
+    input wire in_fire,
+    input wire open_bad,
     input wire lk_fire,
     input wire msg_fire,
     input wire [3:0] taken_push_reg,
     input wire [3:0] taken_pop_reg
 );
 
-  // a parked increment holds the next lookup, so at most one write waits
+  // a parked write holds the next lookup, so at most one write waits
   a_park_holds_lookup :
   assert property (@(posedge clk) disable iff (rst) park_valid_reg |-> !lk_fire);
   a_park_single :
-  assert property (@(posedge clk) disable iff (rst) park_valid_reg |-> !inc_wr);
+  assert property (@(posedge clk) disable iff (rst) park_valid_reg |-> !pend_wr);
+
+  // a pending advance is written only at a lookup, and a malformed frame end
+  // leaves none behind
+  a_pend_at_lookup :
+  assert property (@(posedge clk) disable iff (rst) pend_wr |-> lk_fire);
+  a_pend_dropped :
+  assert property (@(posedge clk) disable iff (rst) in_fire && open_bad |=> !pend_valid_reg);
 
   // every lookup finds the valid bit sampled with its descriptor, and the
   // queue of sampled bits never wraps
@@ -489,7 +499,10 @@ bind spk_rx_stream_lookup spk_rx_stream_lookup_chk u_spk_rx_stream_lookup_chk (
     .clk           (clk),
     .rst           (rst),
     .park_valid_reg(park_valid_reg),
-    .inc_wr        (inc_wr),
+    .pend_wr       (pend_wr),
+    .pend_valid_reg(pend_valid_reg),
+    .in_fire       (in_fire),
+    .open_bad      (open_bad),
     .lk_fire       (lk_fire),
     .msg_fire      (msg_fire),
     .taken_push_reg(taken_push_reg),
