@@ -144,7 +144,7 @@ def build_tlp(cfg, t, keys):
             wire_tag = bytes([wire_tag[0] ^ 0x01]) + wire_tag[1:]
         wire = pfx0 + ctr + hdr + ct + wire_tag
         t.msg = dict(key=t.key, iv=iv, disc=t.disc, aad=aad, ct=ct, ks=keystream, tag=tag,
-                     check=int(t.cut == 0))
+                     check=int(t.cut == 0 and t.short == 0))
         rec = put(rec, "STREAM", t.stream)
         rec = put(rec, "SUB", t.sub)
         rec = put(rec, "KSET", t.kset)
@@ -159,6 +159,8 @@ def build_tlp(cfg, t, keys):
     # malformed frames: cut short after the header, or running past the tag
     if t.cut:
         t.dws = t.dws[:t.cut]
+    if t.short:
+        t.dws = t.dws[:-t.short]
     # a stream frame within one segment is dropped before decryption
     t.runt = int(t.pfx and len(t.dws) <= 8)
     if t.extra:
@@ -198,7 +200,7 @@ class Case:
 
     def tlp(self, kind, stream=None, disp=DISP_DELIVER, length=None, kset=0, disc=0,
             corrupt=0, ctr=None, func=None, gap=0, relaxed=0, key_bad=False, cut=0, extra=0,
-            ep=0, cplst=0, report=None):
+            short=0, ep=0, cplst=0, report=None):
         cfg = self.cfg
         rng = self.rng
         t = Tlp()
@@ -212,7 +214,8 @@ class Case:
         t.gap = gap
         t.cut = cut
         t.extra = extra
-        t.bad = int(bool(cut or extra))
+        t.short = short
+        t.bad = int(bool(cut or extra or short))
         t.func = rng.randrange(cfg["func_n"]) if func is None else func
         t.pfx = int(stream is not None)
         t.stream = stream if stream is not None else 0
@@ -289,11 +292,16 @@ class Case:
                 if t.key not in self.keys:
                     self.keys[t.key] = bytes(32)
                     self.ctr[t.key] = 0
+            counted = ctr is None
             if ctr is None:
                 ctr = self.ctr.get(t.key, 0)
                 self.ctr[t.key] = ctr + 1
             t.ctr = ctr & ((1 << 64) - 1)
         build_tlp(cfg, t, self.keys)
+        # a malformed or runt stream TLP moves no counter, so the next one
+        # carries the same value
+        if t.pfx and counted and (t.bad or t.runt):
+            self.ctr[t.key] -= 1
         self.tlps.append(t)
         return t
 
@@ -373,11 +381,11 @@ def evaluate(case):
                 cause = SFAIL_EXHAUST
             elif t.ctr != exp.get(t.key):
                 cause = SFAIL_COUNTER
-            else:
+            elif not t.bad:
                 exp[t.key] = (t.ctr + 1) & ((1 << 64) - 1)
                 if t.ctr == (1 << 64) - 1:
                     exhausted.add(t.key)
-                if t.corrupt and not t.bad:
+                if t.corrupt:
                     cause = SFAIL_TAG
             if cause is not None:
                 good = False
@@ -616,13 +624,48 @@ def scenario_malformed(case, count):
             total = len(t.dws)
             header_end = (3 if stream is not None else 0) + (4 if t.h4 else 3)
             if rng.randrange(3) and total > header_end + 1:
-                bad = case.tlp(kind, stream=stream, gap=t.gap, length=t.len_dw or None,
-                               cut=rng.randrange(header_end + 1, total))
-                if bad.runt:
-                    case.ctr[bad.key] -= 1
+                case.tlp(kind, stream=stream, gap=t.gap, length=t.len_dw or None,
+                         cut=rng.randrange(header_end + 1, total))
             else:
                 case.tlp(kind, stream=stream, gap=t.gap, length=t.len_dw or None,
                          extra=rng.randrange(1, 10))
+
+
+def scenario_frame(case, count):
+    """Stream TLPs whose frame is short or long against their Length, each
+    followed by a well-formed TLP that carries the same counter, mostly back
+    to back, beside other sub-streams and a dropped posted write, which still
+    moves its counter."""
+    rng = case.rng
+    n = case.cfg["stream_n"]
+    streams = list(range(n))
+    setup_streams(case, streams)
+    faults = [dict(short=1), dict(short=2), dict(short=5), dict(extra=1), dict(extra=2)]
+    for i in range(count):
+        fault = faults[i % len(faults)]
+        if i < len(faults):
+            # each fault once on a sub-stream of its own, the first on stream 0
+            stream, kset, kind, length = i % n, (i // n) % 2, KIND_MWR, 16
+        else:
+            stream, kset = rng.choice(streams), rng.randrange(2)
+            kind = rng.choice([KIND_MWR, KIND_MWR, KIND_MRD, KIND_CPLD])
+            length = rng.choice([1, 2, 16, 16, 33, 64]) if kind != KIND_MRD else None
+            if rng.randrange(4) == 0:
+                fault = dict(short=rng.randrange(1, 3 if length is None else min(12, length + 3)))
+        case.tlp(kind, stream=stream, kset=kset, length=length, func=1,
+                 gap=rng.choice([0, 0, 1, 4]), **fault)
+        if i >= len(faults) and rng.randrange(4) == 0:
+            case.tlp(kind, stream=stream, kset=kset, length=length, func=1, gap=0, extra=1)
+        if i >= len(faults) and rng.randrange(4) == 0:
+            case.tlp(rng.choice([KIND_MWR, KIND_CPLD]), stream=rng.choice(streams + [None]),
+                     kset=rng.randrange(2), gap=0)
+        if i >= len(faults) and kind == KIND_MWR and rng.randrange(4) == 0:
+            case.tlp(KIND_MWR, stream=stream, kset=kset, func=1, gap=0, disp=DISP_DROP)
+        case.tlp(kind, stream=stream, kset=kset, length=length, func=1,
+                 gap=rng.choice([0, 0, 0, 1, 3]))
+        if rng.randrange(3) == 0:
+            case.tlp(kind, stream=stream, kset=kset, func=1, gap=0,
+                     length=rng.choice([1, 2, 8]) if kind != KIND_MRD else None)
 
 
 def scenario_rate(case, count):
@@ -652,6 +695,7 @@ SCENARIOS = {
     "rate": (scenario_rate, 2000),
     "cpl_rate": (scenario_cpl_rate, 1000),
     "malformed": (scenario_malformed, 200),
+    "frame": (scenario_frame, 150),
     "slow": (scenario_slow, 150),
     "mixed": (scenario_mixed, 400),
     "errors": (scenario_errors, 120),

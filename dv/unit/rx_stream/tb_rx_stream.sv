@@ -1189,21 +1189,53 @@ module tb_rx_stream;
     if (!rst && dut.u_in.u_lookup.park_valid_reg) n_park++;
   end
 
-  // Link reset in the middle of traffic: everything in flight is discarded,
-  // nothing is released afterwards, and the discard counter is kept.
+  // Malformed frame ends: beside the next TLP's start in one beat, in the
+  // cycle of the TLP's own lookup, and in the TLP's start beat
+  int n_bad_beside = 0;
+  int n_bad_lookup = 0;
+  int n_bad_start = 0;
+  always @(posedge clk) begin
+    if (!rst && dut.u_in.in_fire && dut.u_in.u_lookup.open_bad) begin
+      if (dut.u_in.msg_here) n_bad_beside++;
+      if (dut.u_in.lk_fire) n_bad_lookup++;
+    end
+    if (!rst && dut.u_in.in_fire && dut.u_in.u_lookup.msg_bad) n_bad_start++;
+  end
+
+  // No credit return and no ready in any cycle of a reset, the first included
+  bit reset_watch = 0;
+  always @(posedge clk) begin
+    if (reset_watch && (rst || link_reset)) begin
+      check(!rx_fc_ph_ret && rx_fc_pd_ret == 5'd0 && !rx_fc_nph_ret && rx_fc_npd_ret == 5'd0 &&
+                !rtr_ready,
+            $sformatf("returns %0d %0d %0d %0d and ready %0d during a reset", rx_fc_ph_ret,
+                      rx_fc_pd_ret, rx_fc_nph_ret, rx_fc_npd_ret, rtr_ready));
+    end
+  end
+
+  // Link reset, or rst with reset_kind 1, in the middle of traffic: from
+  // link_reset_at, at once, or at the next posted (reset_on 1) or
+  // non-posted (reset_on 2) buffer pop, so that a credit return is due in
+  // the first cycle of the reset. Everything in flight is discarded, nothing
+  // is released afterwards, and link_reset keeps the discard counter.
   int link_reset_at;
+  int reset_kind;
+  int reset_on;
   task automatic link_reset_test();
     int released_after, credits_after, discards_before;
     while (cycle < link_reset_at) @(posedge clk);
+    while ((reset_on == 1 && !dut.ph_pop) || (reset_on == 2 && !dut.np_pop)) @(posedge clk);
     started = 0;
     rtr_valid <= 1'b0;
     rxp_take <= 1'b0;
     pipe_idx.delete();
     pipe_at.delete();
     rtr_shown = 0;
-    discards_before = int'(rx_discard_count);
-    link_reset <= 1'b1;
+    discards_before = reset_kind == 1 ? 0 : int'(rx_discard_count);
+    if (reset_kind == 1) rst <= 1'b1;
+    else link_reset <= 1'b1;
     repeat (3) @(posedge clk);
+    rst <= 1'b0;
     link_reset <= 1'b0;
     @(posedge clk);
     released_after = 0;
@@ -1236,6 +1268,8 @@ module tb_rx_stream;
     if (!$value$plusargs("gcm_lat=%d", GCM_LAT)) GCM_LAT = 15;
     if (!$value$plusargs("gcm_gap=%d", GCM_GAP)) GCM_GAP = 2;
     if (!$value$plusargs("link_reset_at=%d", link_reset_at)) link_reset_at = 0;
+    if (!$value$plusargs("reset_kind=%d", reset_kind)) reset_kind = 0;
+    if (!$value$plusargs("reset_on=%d", reset_on)) reset_on = 0;
     if (!$value$plusargs("load_every=%d", load_every)) load_every = 0;
     if (!$value$plusargs("router_lat=%d", router_lat)) router_lat = 2;
     if (!$value$plusargs("rate_check=%d", rate_check)) rate_check = 0;
@@ -1261,6 +1295,7 @@ module tb_rx_stream;
     @(posedge clk);
     setup_done = 1;
     started = 1;
+    reset_watch = 1;
     gap_left = beats.size() > 0 ? beats[0].gap : 0;
     timeout = 0;
     if (link_reset_at > 0) begin
@@ -1318,6 +1353,13 @@ module tb_rx_stream;
              last_taken - first_taken + 1 - n_taken);
     if (rate_check) check(n_stall == 0, $sformatf("%0d beats refused at full rate", n_stall));
     if (cover_paths == 2) check(n_pad > 0, "pad beats covered");
+    if (cover_paths == 3) begin
+      $display("paths: malformed ends %0d beside a start, %0d at their own lookup, %0d in %s",
+               n_bad_beside, n_bad_lookup, n_bad_start, "the start beat");
+      check(n_bad_lookup > 0 && (SEG_N == 1 || (n_bad_beside > 0 && n_bad_start > 0)),
+            "malformed frame ends covered");
+      if (load_every > 0) check(n_park > 0, "parked counter write covered");
+    end
     if (cover_paths == 1) begin
       check(n_two > 0 && n_tag_wait > 0 &&
                 (SEG_N == 1 || (n_split > 0 && n_head > 0 && n_hold > 0 && n_pair > 0)),

@@ -23,7 +23,7 @@ RX_STREAM_SRC   := $(RX_STREAM_DIR)/tb_rx_stream.sv \
                    $(RTL_DIR)/spk_rx_stream_fifo2.v \
                    $(RTL_DIR)/spk_rx_stream_cvq.v \
                    $(RTL_DIR)/spk_ram_1r1w.v
-RX_STREAM_CASES := mixed errors latency tagfail cplfail slow malformed
+RX_STREAM_CASES := mixed errors latency tagfail cplfail slow malformed frame
 
 # Run options per case: the latency case runs with every ready high and
 # checks each stream TLP against the 20-cycle share of the budget.
@@ -34,7 +34,16 @@ RX_STREAM_OPT_tagfail    := +ready=80 +verilator+seed+4
 RX_STREAM_OPT_cplfail    := +ready=90 +verilator+seed+8
 RX_STREAM_OPT_slow       := +np_block=1 +verilator+seed+5
 RX_STREAM_OPT_malformed  := +ready=80 +cover=2 +verilator+seed+6
+RX_STREAM_OPT_frame      := +ready=80 +cover=3 +load_every=7 +verilator+seed+10
 RX_STREAM_OPT_link_reset := +link_reset_at=800 +verilator+seed+7
+
+# Resets timed to a buffer pop, so that a credit return is due in their
+# first cycle: link_reset after a posted and after a non-posted pop, and rst
+# after a posted pop. They run on the mixed case.
+RX_STREAM_RESETS             := link_reset_p link_reset_np reset_p
+RX_STREAM_OPT_link_reset_p   := +link_reset_at=500 +reset_on=1 +verilator+seed+12
+RX_STREAM_OPT_link_reset_np  := +link_reset_at=600 +reset_on=2 +verilator+seed+13
+RX_STREAM_OPT_reset_p        := +link_reset_at=700 +reset_on=1 +reset_kind=1 +verilator+seed+14
 
 RX_STREAM_DEF_large :=
 RX_STREAM_DEF_small := +define+SPK_SMALL
@@ -70,7 +79,7 @@ test-rx_stream: rx-stream-sims
 	    $(PYTHON) $(RX_STREAM_DIR)/gen_rx_stream.py --build $$b --scenario $$c \
 	      --seed 1 --out $(RX_STREAM_BUILD)/$$b/$$c > /dev/null; \
 	  done; \
-	  for c in $(RX_STREAM_CASES) link_reset; do \
+	  for c in $(RX_STREAM_CASES) link_reset $(RX_STREAM_RESETS); do \
 	    dir=$$c; \
 	    case $$c in \
 	      mixed) opt="$(RX_STREAM_OPT_mixed)";; \
@@ -80,7 +89,11 @@ test-rx_stream: rx-stream-sims
 	      cplfail) opt="$(RX_STREAM_OPT_cplfail)";; \
 	      slow) opt="$(RX_STREAM_OPT_slow)";; \
 	      malformed) opt="$(RX_STREAM_OPT_malformed)";; \
+	      frame) opt="$(RX_STREAM_OPT_frame)";; \
 	      link_reset) opt="$(RX_STREAM_OPT_link_reset)"; dir=mixed;; \
+	      link_reset_p) opt="$(RX_STREAM_OPT_link_reset_p)"; dir=mixed;; \
+	      link_reset_np) opt="$(RX_STREAM_OPT_link_reset_np)"; dir=mixed;; \
+	      reset_p) opt="$(RX_STREAM_OPT_reset_p)"; dir=mixed;; \
 	    esac; \
 	    $(RX_STREAM_BUILD)/obj_$$b/sim +case=$(RX_STREAM_BUILD)/$$b/$$dir \
 	      +name=rx_stream_$${b}_$$c +verilator+rand+reset+2 $$opt \
