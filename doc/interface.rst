@@ -468,8 +468,9 @@ exhausted. The transmitter then sends no further TLP of that sub-stream,
 discards its TLPs before a counter is assigned and fails the stream, and the
 receiver fails the stream on the next TLP that names it.
 
-Every stream TLP of an active stream with a valid key advances the receive
-counter once its counter has matched, whatever the disposition of the TLP.
+Every stream TLP of an active stream with a valid key, other than a
+malformed one (section 8.3), advances the receive counter once its counter
+has matched, whatever the disposition of the TLP.
 Discard TLPs advance the counter too.
 
 3.4 Keys
@@ -1503,8 +1504,8 @@ below, whatever its routing disposition.
    It produces no completion.
 #. Otherwise the TLP takes its routing disposition.
 
-The expected counter advances when a TLP passes the counter check, before its
-tag verdict, and two TLPs of one sub-stream and key set may pass the check in
+The expected counter advances when a TLP passes the counter check and its
+frame ends well formed, before its tag verdict, and two TLPs of one sub-stream and key set may pass the check in
 consecutive cycles. A replay of a TLP in the cycle after the original
 therefore fails its counter check. A TLP with the right counter and a bad tag
 still advances the counter, but its tag failure fails the stream, which stays
