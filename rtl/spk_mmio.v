@@ -28,6 +28,8 @@ module spk_mmio #(
     input  wire [       7:0] mq_p_tag,
     input  wire [       2:0] mq_p_attr,
     input  wire [       2:0] mq_p_tc,
+    // received header in header log order, DW 3 zero for a 3 DW header
+    input  wire [     127:0] mq_p_hdr,
     input  wire [DATA_W-1:0] mq_p_data,
     input  wire              mq_p_data_valid,
     output wire              mq_p_data_ready,
@@ -45,6 +47,7 @@ module spk_mmio #(
     input  wire [       7:0] mq_np_tag,
     input  wire [       2:0] mq_np_attr,
     input  wire [       2:0] mq_np_tc,
+    input  wire [     127:0] mq_np_hdr,
     input  wire [      15:0] mq_np_seq,
 
     // function state
@@ -119,6 +122,7 @@ module spk_mmio #(
     output wire [       7:0] mx_req_tag,
     output wire [       2:0] mx_req_attr,
     output wire [       2:0] mx_req_tc,
+    output wire [     127:0] mx_req_hdr,
 
     // error events
     output wire              mmio_evt_valid,
@@ -168,6 +172,7 @@ module spk_mmio #(
   reg [       7:0] mx_tag_reg;
   reg [       2:0] mx_attr_reg;
   reg [       2:0] mx_tc_reg;
+  reg [     127:0] mx_hdr_reg;
   wire             mx_fire = mx_valid_reg && mx_req_ready;
 
   // read only by the bound checker
@@ -196,6 +201,7 @@ module spk_mmio #(
   wire [       7:0] mx_w_tag;
   wire [       2:0] mx_w_attr;
   wire [       2:0] mx_w_tc;
+  wire [     127:0] mx_w_hdr;
   wire              p_fire;
   wire              wq_pop;
   wire [FUNC_W-1:0] wq_pop_func;
@@ -225,6 +231,7 @@ module spk_mmio #(
       .mq_p_tag       (mq_p_tag),
       .mq_p_attr      (mq_p_attr),
       .mq_p_tc        (mq_p_tc),
+      .mq_p_hdr       (mq_p_hdr),
       .mq_p_data      (mq_p_data),
       .mq_p_data_valid(mq_p_data_valid),
       .mq_p_data_ready(mq_p_data_ready),
@@ -260,6 +267,7 @@ module spk_mmio #(
       .mx_w_tag       (mx_w_tag),
       .mx_w_attr      (mx_w_attr),
       .mx_w_tc        (mx_w_tc),
+      .mx_w_hdr       (mx_w_hdr),
       .p_fire         (p_fire),
       .wq_pop         (wq_pop),
       .wq_pop_func    (wq_pop_func),
@@ -296,8 +304,7 @@ module spk_mmio #(
   wire [       2:0] r_attr;
   wire [       2:0] r_tc;
   wire [      12:0] r_bytes_from_dw;
-  wire [       3:0] r_fbe;
-  wire [       3:0] r_lbe;
+  wire [     127:0] r_hdr;
   wire [       9:0] r_beats;
   wire              r_cut;
 
@@ -321,6 +328,7 @@ module spk_mmio #(
       .mq_np_tag      (mq_np_tag),
       .mq_np_attr     (mq_np_attr),
       .mq_np_tc       (mq_np_tc),
+      .mq_np_hdr      (mq_np_hdr),
       .mq_np_seq      (mq_np_seq),
       .np_msix        (np_msix),
       .if_fence       (if_fence),
@@ -359,8 +367,7 @@ module spk_mmio #(
       .r_attr         (r_attr),
       .r_tc           (r_tc),
       .r_bytes_from_dw(r_bytes_from_dw),
-      .r_fbe          (r_fbe),
-      .r_lbe          (r_lbe),
+      .r_hdr          (r_hdr),
       .r_beats        (r_beats),
       .r_cut          (r_cut),
       .ar_held        (ar_held),
@@ -451,6 +458,7 @@ module spk_mmio #(
       mx_tag_reg   <= mx_w_tag;
       mx_attr_reg  <= mx_w_attr;
       mx_tc_reg    <= mx_w_tc;
+      mx_hdr_reg   <= mx_w_hdr;
     end else if (np_mx) begin
       mx_write_reg <= 1'b0;
       mx_func_reg  <= mq_np_func;
@@ -463,6 +471,7 @@ module spk_mmio #(
       mx_tag_reg   <= mq_np_tag;
       mx_attr_reg  <= mq_np_attr;
       mx_tc_reg    <= mq_np_tc;
+      mx_hdr_reg   <= mq_np_hdr;
     end
   end
 
@@ -478,6 +487,7 @@ module spk_mmio #(
   assign mx_req_tag    = mx_tag_reg;
   assign mx_req_attr   = mx_attr_reg;
   assign mx_req_tc     = mx_tc_reg;
+  assign mx_req_hdr    = mx_hdr_reg;
 
   // --------------------------------------------------------------------------
   // Error events
@@ -494,14 +504,7 @@ module spk_mmio #(
       .rd_evt        (rd_evt),
       .rd_status     (rd_status),
       .r_func        (r_func),
-      .r_addr        (r_addr),
-      .r_len         (r_len),
-      .r_fbe         (r_fbe),
-      .r_lbe         (r_lbe),
-      .r_reqid       (r_reqid),
-      .r_tag         (r_tag),
-      .r_attr        (r_attr),
-      .r_tc          (r_tc),
+      .r_hdr         (r_hdr),
       .mmio_evt_valid(mmio_evt_valid),
       .mmio_evt_func (mmio_evt_func),
       .mmio_evt_code (mmio_evt_code),

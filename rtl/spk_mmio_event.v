@@ -19,17 +19,7 @@ module spk_mmio_event #(
     input wire              rd_evt,
     input wire [       2:0] rd_status,
     input wire [FUNC_W-1:0] r_func,
-    // DW-aligned, so the two low bits are not used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [      31:0] r_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [      10:0] r_len,
-    input wire [       3:0] r_fbe,
-    input wire [       3:0] r_lbe,
-    input wire [      15:0] r_reqid,
-    input wire [       7:0] r_tag,
-    input wire [       2:0] r_attr,
-    input wire [       2:0] r_tc,
+    input wire [     127:0] r_hdr,
 
     // error events
     output wire              mmio_evt_valid,
@@ -64,32 +54,6 @@ module spk_mmio_event #(
       .full     (be_full)
   );
 
-  // request header in wire byte order, address field holding the BAR0 offset
-  wire [127:0] r_req_hdr = {
-    32'd0,
-    r_addr[7:2],
-    2'b00,
-    r_addr[15:8],
-    r_addr[23:16],
-    r_addr[31:24],
-    (r_len == 11'd1) ? 4'h0 : r_lbe,
-    r_fbe,
-    r_tag,
-    r_reqid[7:0],
-    r_reqid[15:8],
-    r_len[7:0],
-    2'b00,
-    r_attr[1:0],
-    2'b00,
-    r_len[9:8],
-    1'b0,
-    r_tc,
-    1'b0,
-    r_attr[2],
-    2'b00,
-    8'h00
-  };
-
   reg evt_valid_reg;
   reg evt_read_reg;
   reg [FUNC_W-1:0] evt_read_func_reg;
@@ -113,12 +77,7 @@ module spk_mmio_event #(
     evt_read_func_reg  <= r_func;
     evt_write_func_reg <= be_head;
     evt_read_code_reg  <= (rd_status == `SPK_CPL_UR) ? `SPK_EVT_UR : `SPK_EVT_CA_SENT;
-    evt_hdr_reg        <= {
-      r_req_hdr[103:96], r_req_hdr[111:104], r_req_hdr[119:112], r_req_hdr[127:120],
-      r_req_hdr[71:64],  r_req_hdr[79:72],   r_req_hdr[87:80],   r_req_hdr[95:88],
-      r_req_hdr[39:32],  r_req_hdr[47:40],   r_req_hdr[55:48],   r_req_hdr[63:56],
-      r_req_hdr[7:0],    r_req_hdr[15:8],    r_req_hdr[23:16],   r_req_hdr[31:24]
-    };
+    evt_hdr_reg        <= r_hdr;
   end
 
   assign mmio_evt_valid = evt_valid_reg;

@@ -20,11 +20,15 @@ module spk_mmio_read #(
     input  wire [      31:0] mq_np_addr,
     input  wire [      10:0] mq_np_len_dw,
     input  wire [       3:0] mq_np_fbe,
+    // bit 0 of the last enables never sets the byte count
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       3:0] mq_np_lbe,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [      15:0] mq_np_reqid,
     input  wire [       7:0] mq_np_tag,
     input  wire [       2:0] mq_np_attr,
     input  wire [       2:0] mq_np_tc,
+    input  wire [     127:0] mq_np_hdr,
     input  wire [      15:0] mq_np_seq,
     input  wire              np_msix,
     input  wire [FUNC_N-1:0] if_fence,
@@ -71,8 +75,7 @@ module spk_mmio_read #(
     output wire [       2:0] r_attr,
     output wire [       2:0] r_tc,
     output wire [      12:0] r_bytes_from_dw,
-    output wire [       3:0] r_fbe,
-    output wire [       3:0] r_lbe,
+    output wire [     127:0] r_hdr,
     output wire [       9:0] r_beats,
     output wire              r_cut,
 
@@ -84,7 +87,7 @@ module spk_mmio_read #(
   localparam CNT_W = 6;
   localparam RQ_PW = $clog2(RQ_N);
   localparam RQ_CW = $clog2(RQ_N + 1);
-  localparam RQ_W = FUNC_W + 32 + 11 + 2 + 13 + 16 + 8 + 3 + 3 + 13 + 8;
+  localparam RQ_W = FUNC_W + 32 + 11 + 2 + 13 + 16 + 8 + 3 + 3 + 13;
 
   wire flush = rst || link_reset;
 
@@ -248,8 +251,6 @@ module spk_mmio_read #(
   // with the entry that will be at the head in the next cycle. The completion
   // logic then starts at a flop instead of behind the queue read mux.
   wire [RQ_W-1:0] rq_push_data = {
-    mq_np_lbe,
-    mq_np_fbe,
     np_bytes_from_dw,
     mq_np_tc,
     mq_np_attr,
@@ -312,8 +313,16 @@ module spk_mmio_read #(
   assign r_attr = rq_head[FUNC_W+82+:3];
   assign r_tc = rq_head[FUNC_W+85+:3];
   assign r_bytes_from_dw = rq_head[FUNC_W+88+:13];
-  assign r_fbe = rq_head[FUNC_W+101+:4];
-  assign r_lbe = rq_head[FUNC_W+105+:4];
+
+  // Headers for the error log sit beside the queue, outside its head
+  // register, because only the error event reads them.
+  reg [127:0] rq_hdr_mem_reg[0:RQ_N-1];
+
+  always @(posedge clk) begin
+    if (rq_do_push) rq_hdr_mem_reg[rq_put_ptr_reg] <= mq_np_hdr;
+  end
+
+  assign r_hdr = rq_hdr_mem_reg[rq_get_ptr_reg];
 
   // --------------------------------------------------------------------------
   // Beats owed per request

@@ -27,6 +27,7 @@ module spk_mmio_write #(
     input  wire [       7:0] mq_p_tag,
     input  wire [       2:0] mq_p_attr,
     input  wire [       2:0] mq_p_tc,
+    input  wire [     127:0] mq_p_hdr,
     input  wire [DATA_W-1:0] mq_p_data,
     input  wire              mq_p_data_valid,
     output wire              mq_p_data_ready,
@@ -70,6 +71,7 @@ module spk_mmio_write #(
     output wire [       7:0] mx_w_tag,
     output wire [       2:0] mx_w_attr,
     output wire [       2:0] mx_w_tc,
+    output wire [     127:0] mx_w_hdr,
 
     // write order and errors
     output wire              p_fire,
@@ -107,6 +109,7 @@ module spk_mmio_write #(
   reg  [       7:0] w_tag_reg;
   reg  [       2:0] w_attr_reg;
   reg  [       2:0] w_tc_reg;
+  reg  [     127:0] w_hdr_reg;
   reg  [       7:0] w_data_left_reg;
   reg  [       9:0] w_left_reg;
   reg  [      11:0] w_sidx_reg;
@@ -279,6 +282,7 @@ module spk_mmio_write #(
       w_tag_reg <= mq_p_tag;
       w_attr_reg <= mq_p_attr;
       w_tc_reg <= mq_p_tc;
+      w_hdr_reg <= mq_p_hdr;
       w_sidx_reg <= 12'd0;
       w_pair_reg <= {LPR{1'b0}};
       w_carry_reg <= 32'd0;
@@ -343,6 +347,7 @@ module spk_mmio_write #(
   assign mx_w_tag = w_tag_reg;
   assign mx_w_attr = w_attr_reg;
   assign mx_w_tc = w_tc_reg;
+  assign mx_w_hdr = w_hdr_reg;
 
   // --------------------------------------------------------------------------
   // Completion order

@@ -36,6 +36,7 @@ module spk_msix_err #(
     input  wire [       7:0] mx_req_tag,
     input  wire [       2:0] mx_req_attr,
     input  wire [       2:0] mx_req_tc,
+    input  wire [     127:0] mx_req_hdr,
 
     // host completions toward the completion queue
     output wire              mx_cpl_tx_valid,
@@ -166,6 +167,7 @@ module spk_msix_err #(
       .mx_req_tag          (mx_req_tag),
       .mx_req_attr         (mx_req_attr),
       .mx_req_tc           (mx_req_tc),
+      .mx_req_hdr          (mx_req_hdr),
       .mx_cpl_tx_valid     (mx_cpl_tx_valid),
       .mx_cpl_tx_ready     (mx_cpl_tx_ready),
       .mx_cpl_tx_func      (mx_cpl_tx_func),

@@ -20,6 +20,7 @@ module spk_msix_err_cpl #(
     input wire [ 7:0] mx_req_tag,
     input wire [ 2:0] mx_req_attr,
     input wire [ 2:0] mx_req_tc,
+    input wire [127:0] mx_req_hdr,
     input wire        mx_req_write,
     input wire        host_mask,
     input wire        host_pba,
@@ -69,15 +70,19 @@ module spk_msix_err_cpl #(
   reg        s1_abort_reg;
   reg [ 1:0] s1_dw_reg;
   reg        s1_two_reg;
+  // the completion needs only the lower address and the top enabled byte
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [19:2] s1_addr_reg;
   reg [10:0] s1_len_reg;
   reg [ 3:0] s1_fbe_reg;
   reg [ 3:0] s1_lbe_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [15:0] s1_reqid_reg;
   reg [ 7:0] s1_tag_reg;
   reg [ 2:0] s1_attr_reg;
   reg [ 2:0] s1_tc_reg;
   reg        s1_write_reg;
+  reg [127:0] s1_hdr_reg;
 
   always @(posedge clk) begin
     s1_mask_reg    <= host_mask;
@@ -95,6 +100,7 @@ module spk_msix_err_cpl #(
     s1_attr_reg    <= mx_req_attr;
     s1_tc_reg      <= mx_req_tc;
     s1_write_reg   <= mx_req_write;
+    s1_hdr_reg     <= mx_req_hdr;
   end
 
   // --------------------------------------------------------------------------
@@ -192,8 +198,6 @@ module spk_msix_err_cpl #(
   // Oversized access event
   // --------------------------------------------------------------------------
   // Header of the request in header log order
-  wire [ 7:0] req_fmt_type = s1_write_reg ? {3'b010, `SPK_TYPE_MEM} : {3'b000, `SPK_TYPE_MEM};
-  wire [31:0] req_addr = {12'd0, s1_addr_reg, 2'b00};
 
   always @(posedge clk) begin
     if (rst || link_reset) begin
@@ -203,18 +207,7 @@ module spk_msix_err_cpl #(
     end
     abort_evt_func <= s1_func;
     abort_evt_write <= s1_write_reg;
-    abort_evt_hdr <= {
-      32'd0,
-      req_addr,
-      s1_reqid_reg,
-      s1_tag_reg,
-      s1_lbe_reg,
-      s1_fbe_reg,
-      req_fmt_type,
-      {1'b0, s1_tc_reg, 1'b0, s1_attr_reg[2], 2'b00},
-      {2'b00, s1_attr_reg[1:0], 2'b00, s1_len_reg[9:8]},
-      s1_len_reg[7:0]
-    };
+    abort_evt_hdr <= s1_hdr_reg;
   end
 
 endmodule

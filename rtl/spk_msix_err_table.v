@@ -37,6 +37,7 @@ module spk_msix_err_table #(
     input  wire [       7:0] mx_req_tag,
     input  wire [       2:0] mx_req_attr,
     input  wire [       2:0] mx_req_tc,
+    input  wire [     127:0] mx_req_hdr,
 
     // host completions
     output wire              mx_cpl_tx_valid,
@@ -536,6 +537,7 @@ module spk_msix_err_table #(
       .mx_req_tag          (mx_req_tag),
       .mx_req_attr         (mx_req_attr),
       .mx_req_tc           (mx_req_tc),
+      .mx_req_hdr          (mx_req_hdr),
       .mx_req_write        (mx_req_write),
       .host_mask           (mask_pad[host_entry]),
       .host_pba            (host_pba),

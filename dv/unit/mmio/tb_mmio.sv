@@ -56,6 +56,7 @@ module tb_mmio;
   reg [7:0] mq_p_tag;
   reg [2:0] mq_p_attr;
   reg [2:0] mq_p_tc;
+  reg [127:0] mq_p_hdr;
   reg [DATA_W-1:0] mq_p_data;
   reg mq_p_data_valid = 0;
   wire mq_p_data_ready;
@@ -71,6 +72,7 @@ module tb_mmio;
   reg [7:0] mq_np_tag;
   reg [2:0] mq_np_attr;
   reg [2:0] mq_np_tc;
+  reg [127:0] mq_np_hdr;
   reg [15:0] mq_np_seq;
   reg [FUNC_N-1:0] if_fence = 0;
   wire [3:0] m_mmio_awid;
@@ -129,6 +131,7 @@ module tb_mmio;
   wire [7:0] mx_req_tag;
   wire [2:0] mx_req_attr;
   wire [2:0] mx_req_tc;
+  wire [127:0] mx_req_hdr;
   wire mmio_evt_valid;
   wire [FUNC_W-1:0] mmio_evt_func;
   wire [3:0] mmio_evt_code;
@@ -149,6 +152,7 @@ module tb_mmio;
       .mq_p_tag              (mq_p_tag),
       .mq_p_attr             (mq_p_attr),
       .mq_p_tc               (mq_p_tc),
+      .mq_p_hdr              (mq_p_hdr),
       .mq_p_data             (mq_p_data),
       .mq_p_data_valid       (mq_p_data_valid),
       .mq_p_data_ready       (mq_p_data_ready),
@@ -164,6 +168,7 @@ module tb_mmio;
       .mq_np_tag             (mq_np_tag),
       .mq_np_attr            (mq_np_attr),
       .mq_np_tc              (mq_np_tc),
+      .mq_np_hdr             (mq_np_hdr),
       .mq_np_seq             (mq_np_seq),
       .if_fence              (if_fence),
       .cfg_bus               (BUS),
@@ -221,6 +226,7 @@ module tb_mmio;
       .mx_req_tag            (mx_req_tag),
       .mx_req_attr           (mx_req_attr),
       .mx_req_tc             (mx_req_tc),
+      .mx_req_hdr            (mx_req_hdr),
       .mmio_evt_valid        (mmio_evt_valid),
       .mmio_evt_func         (mmio_evt_func),
       .mmio_evt_code         (mmio_evt_code),
@@ -275,6 +281,7 @@ module tb_mmio;
     int seq;
     int windex;
     logic [2047:0] payload;
+    logic [127:0] hdr;
   } req_t;
 
   req_t preqs[$];
@@ -295,6 +302,27 @@ module tb_mmio;
   int n_lr_r = 0;
   int n_lr_lost = 0;
 
+  // Received header in header log order. The BAR0 base, the header size and
+  // the TH, T9, T8, AT and PH bits are taken from the payload, so that the
+  // header cannot be rebuilt from the request fields and the other random
+  // draws keep their sequence.
+  function automatic logic [127:0] received_header(req_t r);
+    logic [63:0] addr;
+    logic [31:0] dw0, dw1;
+    logic [63:0] pick;
+    bit h4, th;
+    pick = r.payload[2047-:64];
+    h4 = pick[0];
+    th = pick[2:1] == 2'b00;
+    addr = h4 ? {pick[63:32] | 32'd1, pick[31:20], 20'd0} : {32'd0, 1'b1, pick[30:20], 20'd0};
+    addr = addr + {32'd0, r.addr[31:2], 2'b00};
+    if (th) addr[1:0] = pick[4:3];
+    dw0 = {1'b0, !r.np, h4, 5'b00000, pick[5], r.tc, pick[6], r.attr[2], 1'b0, th,
+           2'b00, r.attr[1:0], pick[8:7], 2'(r.len >> 8), 8'(r.len)};
+    dw1 = {r.reqid, r.tag, r.lbe, r.fbe};
+    return h4 ? {addr[31:0], addr[63:32], dw1, dw0} : {32'd0, addr[31:0], dw1, dw0};
+  endfunction
+
   task automatic push_request(req_t r);
     r.reqid = 16'($urandom);
     r.tag = 8'($urandom);
@@ -302,6 +330,7 @@ module tb_mmio;
     r.tc = 3'($urandom);
     r.seq = nwrites;
     for (int b = 0; b < 256; b++) r.payload[8*b+:8] = 8'($urandom);
+    r.hdr = received_header(r);
     if (r.np) begin
       npreqs.push_back(r);
     end else begin
@@ -449,6 +478,7 @@ module tb_mmio;
           mq_p_tag <= r.tag;
           mq_p_attr <= r.attr;
           mq_p_tc <= r.tc;
+          mq_p_hdr <= r.hdr;
         end
         if (!p_data_done && !(mq_p_data_valid && !mq_p_data_ready) && $urandom_range(
                 0, 3
@@ -491,6 +521,7 @@ module tb_mmio;
         mq_np_tag <= r.tag;
         mq_np_attr <= r.attr;
         mq_np_tc <= r.tc;
+        mq_np_hdr <= r.hdr;
         mq_np_seq <= 16'(r.seq - seq_base);
       end
     end
@@ -1077,6 +1108,8 @@ module tb_mmio;
               m.r.attr,
               m.r.tc
               ));
+          check(mx_req_hdr == m.r.hdr, $sformatf(
+                "MSI-X %s header %h, expected %h", m.write ? "write" : "read", mx_req_hdr, m.r.hdr));
           if (m.write) begin
             check(mx_req_data == m.r.payload[63:0], "MSI-X write data");
             check(b_count + mx_w_seen >= finished_before(m.windex),
@@ -1109,29 +1142,6 @@ module tb_mmio;
   evt_t evt_read_q[$];
   int n_evt_read = 0;
   bit evt_check;
-
-  // header of a memory read as logged, with the BAR0 offset as its address
-  function automatic logic [127:0] read_log_header(req_t r);
-    logic [127:0] h;
-    h = '0;
-    h[15:8] = {1'b0, r.tc, 1'b0, r.attr[2], 2'b00};
-    h[23:16] = {2'b00, r.attr[1:0], 2'b00, 2'(r.len >> 8)};
-    h[31:24] = 8'(r.len);
-    h[39:32] = r.reqid[15:8];
-    h[47:40] = r.reqid[7:0];
-    h[55:48] = r.tag;
-    h[63:56] = {r.lbe, r.fbe};
-    h[71:64] = r.addr[31:24];
-    h[79:72] = r.addr[23:16];
-    h[87:80] = r.addr[15:8];
-    h[95:88] = {r.addr[7:2], 2'b00};
-
-    // header log order: byte 0 of each DW in its bits [31:24]
-    for (int d = 0; d < 4; d++) begin
-      h[d*32+:32] = {h[d*32+:8], h[d*32+8+:8], h[d*32+16+:8], h[d*32+24+:8]};
-    end
-    return h;
-  endfunction
 
   always @(posedge clk) begin
     if (rst || link_reset) begin
@@ -1167,8 +1177,8 @@ module tb_mmio;
     key = {h[71:64], h[79:72], h[87:80]};
     check(e.func == func && e.code == ((h[55:53] == `SPK_CPL_UR) ? `SPK_EVT_UR : `SPK_EVT_CA_SENT),
           $sformatf("event func %0d code %0d for completion %h", e.func, e.code, h));
-    check(read_by_key.exists(key) && e.hdr == read_log_header(read_by_key[key]), $sformatf(
-          "event header %h", e.hdr));
+    check(read_by_key.exists(key) && e.hdr == read_by_key[key].hdr, $sformatf(
+          "event header %h, expected %h", e.hdr, read_by_key.exists(key) ? read_by_key[key].hdr : '0));
     n_evt_read++;
   endtask
 

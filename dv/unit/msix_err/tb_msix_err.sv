@@ -82,6 +82,7 @@ module tb_msix_err;
   reg [7:0] mx_req_tag = 0;
   reg [2:0] mx_req_attr = 0;
   reg [2:0] mx_req_tc = 0;
+  reg [127:0] mx_req_hdr = 0;
   wire mx_cpl_tx_valid;
   reg mx_cpl_tx_ready = 1;
   wire [FUNC_W-1:0] mx_cpl_tx_func;
@@ -160,6 +161,7 @@ module tb_msix_err;
       .mx_req_tag          (mx_req_tag),
       .mx_req_attr         (mx_req_attr),
       .mx_req_tc           (mx_req_tc),
+      .mx_req_hdr          (mx_req_hdr),
       .mx_cpl_tx_valid     (mx_cpl_tx_valid),
       .mx_cpl_tx_ready     (mx_cpl_tx_ready),
       .mx_cpl_tx_func      (mx_cpl_tx_func),
@@ -472,12 +474,16 @@ module tb_msix_err;
   int tag_next = 0;
   bit [127:0] last_hdr;
 
-  // Memory request header of a table access, address field as the BAR0 offset
-  function automatic bit [127:0] req_header(bit write, int len, bit [3:0] fbe, bit [3:0] lbe,
-                                            bit [15:0] reqid, bit [7:0] tag, bit [2:0] attr,
-                                            bit [2:0] tc, bit [19:2] addr);
+  // Received header of a table access in wire order. The PF's BAR0 is at
+  // 0x8000_0000 and takes 3 DW headers, the VFs' BAR0 is above 4 GiB.
+  function automatic bit [127:0] req_header(bit write, int f, int len, bit [3:0] fbe,
+                                            bit [3:0] lbe, bit [15:0] reqid, bit [7:0] tag,
+                                            bit [2:0] attr, bit [2:0] tc, bit [19:2] addr);
     bit [127:0] h = 0;
-    h[7:0]   = write ? 8'h40 : 8'h00;
+    bit [63:0] a;
+    a = (f == 0) ? 64'h0000_0000_8000_0000 : 64'h0000_0040_0000_0000 + 64'(f - 1) * 64'h1_0000;
+    a = a + {44'd0, addr, 2'b00};
+    h[7:0]   = {1'b0, write, f != 0, 5'b00000};
     h[15:8]  = {1'b0, tc, 1'b0, attr[2], 2'b00};
     h[23:16] = {2'b00, attr[1:0], 2'b00, 2'(len >> 8)};
     h[31:24] = 8'(len);
@@ -485,10 +491,12 @@ module tb_msix_err;
     h[47:40] = reqid[7:0];
     h[55:48] = tag;
     h[63:56] = {lbe, fbe};
-    h[71:64] = 8'd0;
-    h[79:72] = {4'd0, addr[19:16]};
-    h[87:80] = addr[15:8];
-    h[95:88] = {addr[7:2], 2'b00};
+    if (f == 0) begin
+      h[95:64] = {a[7:0], a[15:8], a[23:16], a[31:24]};
+    end else begin
+      h[95:64]  = {a[39:32], a[47:40], a[55:48], a[63:56]};
+      h[127:96] = {a[7:0], a[15:8], a[23:16], a[31:24]};
+    end
     return h;
   endfunction
 
@@ -508,6 +516,7 @@ module tb_msix_err;
     mx_req_tc = 3'(tag_next >> 3);
     last_hdr = req_header(
         write,
+        f,
         len,
         fbe,
         lbe,
@@ -517,6 +526,7 @@ module tb_msix_err;
         3'(tag_next >> 3),
         addr
     );
+    mx_req_hdr = log_order(last_hdr);
     wait_handshake(0);
     mx_req_valid = 0;
     tag_next = (tag_next + 1) & 255;
