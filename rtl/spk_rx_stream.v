@@ -116,6 +116,7 @@ module spk_rx_stream #(
     output wire [       7:0] mq_p_tag,
     output wire [       2:0] mq_p_attr,
     output wire [       2:0] mq_p_tc,
+    output wire [     127:0] mq_p_hdr,
     output wire [DATA_W-1:0] mq_p_data,
     output wire              mq_p_data_valid,
     input  wire              mq_p_data_ready,
@@ -133,6 +134,7 @@ module spk_rx_stream #(
     output wire [       7:0] mq_np_tag,
     output wire [       2:0] mq_np_attr,
     output wire [       2:0] mq_np_tc,
+    output wire [     127:0] mq_np_hdr,
     output wire [      15:0] mq_np_seq,
 
     // completion buffer and verdicts
@@ -195,6 +197,7 @@ module spk_rx_stream #(
   wire [    STREAM_N-1:0] lk_failed;
   wire                    hq_push;
   wire [           128:0] hq_hdr;
+  wire [           127:0] hq2_hdr;
 
   spk_rx_stream_in #(
       .DATA_W  (DATA_W),
@@ -264,6 +267,7 @@ module spk_rx_stream #(
       .inc_func            (inc_func),
       .hq_push             (hq_push),
       .hq_hdr              (hq_hdr),
+      .hq2_hdr             (hq2_hdr),
       .lk_evt_valid        (lk_evt_valid),
       .lk_evt_stream       (lk_evt_stream),
       .lk_evt_cause        (lk_evt_cause)
@@ -335,6 +339,8 @@ module spk_rx_stream #(
   wire                    vd_evt_valid;
   wire [    STREAM_W-1:0] vd_evt_stream;
   wire [`SPK_SFAIL_W-1:0] vd_evt_cause;
+  wire [           127:0] vd_hdr;
+  wire [           127:0] vd2_hdr;
 
   spk_rx_stream_out #(
       .DATA_W  (DATA_W),
@@ -349,7 +355,8 @@ module spk_rx_stream #(
       .PH_W    (PH_W),
       .NQ_W    (NQ_W),
       .VQ_W    (VQ_W),
-      .HQ_N    (SIDE_N + 16)
+      .HQ_N    (SIDE_N + 16),
+      .SEG_N   (SEG_N)
   ) u_out (
       .clk               (clk),
       .rst               (flush),
@@ -411,10 +418,13 @@ module spk_rx_stream #(
       .rx_discard_count  (rx_discard_count),
       .hq_push           (hq_push),
       .hq_hdr            (hq_hdr),
+      .hq2_hdr           (hq2_hdr),
       .vd_log_valid      (rxs_evt_valid),
       .vd_log_func       (rxs_evt_func),
       .vd_log_code       (rxs_evt_code),
-      .vd_log_hdr        (rxs_evt_hdr)
+      .vd_log_hdr        (rxs_evt_hdr),
+      .vd_hdr            (vd_hdr),
+      .vd2_hdr           (vd2_hdr)
   );
 
   // --------------------------------------------------------------------------
@@ -489,6 +499,8 @@ module spk_rx_stream #(
       .pw2_valid      (pw2_valid),
       .pw2_row        (pw2_row),
       .pw2_data       (pw2_data),
+      .vd_hdr         (vd_hdr),
+      .vd2_hdr        (vd2_hdr),
       .mq_p_valid     (mq_p_valid),
       .mq_p_ready     (mq_p_ready),
       .mq_p_func      (mq_p_func),
@@ -500,6 +512,7 @@ module spk_rx_stream #(
       .mq_p_tag       (mq_p_tag),
       .mq_p_attr      (mq_p_attr),
       .mq_p_tc        (mq_p_tc),
+      .mq_p_hdr       (mq_p_hdr),
       .mq_p_data      (mq_p_data),
       .mq_p_data_valid(mq_p_data_valid),
       .mq_p_data_ready(mq_p_data_ready),
@@ -515,6 +528,7 @@ module spk_rx_stream #(
       .mq_np_tag      (mq_np_tag),
       .mq_np_attr     (mq_np_attr),
       .mq_np_tc       (mq_np_tc),
+      .mq_np_hdr      (mq_np_hdr),
       .mq_np_seq      (mq_np_seq),
       .ph_empty       (ph_empty),
       .ph_skip        (ph_skip),

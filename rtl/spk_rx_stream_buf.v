@@ -31,6 +31,10 @@ module spk_rx_stream_buf #(
     input wire [$clog2(P_ROWS)-1:0] pw2_row,
     input wire [        DATA_W-1:0] pw2_data,
 
+    // headers of the two records of a verdict, in log order
+    input wire [127:0] vd_hdr,
+    input wire [127:0] vd2_hdr,
+
     // posted requests to the MMIO master
     output wire              mq_p_valid,
     input  wire              mq_p_ready,
@@ -43,6 +47,7 @@ module spk_rx_stream_buf #(
     output wire [       7:0] mq_p_tag,
     output wire [       2:0] mq_p_attr,
     output wire [       2:0] mq_p_tc,
+    output wire [     127:0] mq_p_hdr,
     output wire [DATA_W-1:0] mq_p_data,
     output wire              mq_p_data_valid,
     input  wire              mq_p_data_ready,
@@ -60,6 +65,7 @@ module spk_rx_stream_buf #(
     output wire [       7:0] mq_np_tag,
     output wire [       2:0] mq_np_attr,
     output wire [       2:0] mq_np_tc,
+    output wire [     127:0] mq_np_hdr,
     output wire [      15:0] mq_np_seq,
 
     // head of the posted buffer and the pops, for credits and quiescence
@@ -251,5 +257,109 @@ module spk_rx_stream_buf #(
   assign mq_np_attr = np_head[FUNC_W+75+:3];
   assign mq_np_tc = np_head[FUNC_W+78+:3];
   assign mq_np_seq = np_head[FUNC_W+81+:16];
+
+  // --------------------------------------------------------------------------
+  // Received headers
+  // --------------------------------------------------------------------------
+  // A header is written a cycle after its record, from registers, so that
+  // the verdict's late push flags drive no 128-bit write. Each array keeps
+  // pointers of its own in step with its buffer, and the head takes the
+  // waiting header when it is the entry pushed in the cycle before.
+  localparam HP_W = $clog2(PH_N);
+  localparam HN_W = $clog2(NPH_N);
+  localparam integer PH_LAST = PH_N - 1;
+  localparam integer NPH_LAST = NPH_N - 1;
+
+  function [HP_W-1:0] ph_next;
+    input [HP_W-1:0] ptr;
+    begin
+      ph_next = (ptr == PH_LAST[HP_W-1:0]) ? {HP_W{1'b0}} : ptr + 1'b1;
+    end
+  endfunction
+
+  function [HN_W-1:0] np_next;
+    input [HN_W-1:0] ptr;
+    begin
+      np_next = (ptr == NPH_LAST[HN_W-1:0]) ? {HN_W{1'b0}} : ptr + 1'b1;
+    end
+  endfunction
+
+  reg [127:0] hdr_reg;
+  reg [127:0] hdr2_reg;
+
+  always @(posedge clk) begin
+    hdr_reg  <= vd_hdr;
+    hdr2_reg <= vd2_hdr;
+  end
+
+  // posted headers
+  reg             ph_wait_reg;
+  reg             ph2_wait_reg;
+  reg  [HP_W-1:0] ph_hdr_wr_reg;
+  reg  [HP_W-1:0] ph_hdr_rd_reg;
+  reg  [   127:0] ph_hdr_mem_reg [0:PH_N-1];
+
+  wire            ph_wait = ph_wait_reg || ph2_wait_reg;
+  wire            ph_wait_two = ph_wait_reg && ph2_wait_reg;
+  wire [   127:0] ph_wait_hdr = ph_wait_reg ? hdr_reg : hdr2_reg;
+  wire [HP_W-1:0] ph_hdr_wr_second = ph_next(ph_hdr_wr_reg);
+
+  always @(posedge clk) begin
+    if (flush) begin
+      ph_wait_reg   <= 1'b0;
+      ph2_wait_reg  <= 1'b0;
+      ph_hdr_wr_reg <= {HP_W{1'b0}};
+      ph_hdr_rd_reg <= {HP_W{1'b0}};
+    end else begin
+      ph_wait_reg  <= ph_push;
+      ph2_wait_reg <= ph2_push;
+      if (ph_wait_two) ph_hdr_wr_reg <= ph_next(ph_hdr_wr_second);
+      else if (ph_wait) ph_hdr_wr_reg <= ph_hdr_wr_second;
+      if (ph_pop) ph_hdr_rd_reg <= ph_next(ph_hdr_rd_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ph_wait) ph_hdr_mem_reg[ph_hdr_wr_reg] <= ph_wait_hdr;
+    if (ph_wait_two) ph_hdr_mem_reg[ph_hdr_wr_second] <= hdr2_reg;
+  end
+
+  assign mq_p_hdr = (ph_wait && (ph_hdr_rd_reg == ph_hdr_wr_reg)) ? ph_wait_hdr :
+      ph_hdr_mem_reg[ph_hdr_rd_reg];
+
+  // non-posted headers
+  reg             np_wait_reg;
+  reg             np2_wait_reg;
+  reg  [HN_W-1:0] np_hdr_wr_reg;
+  reg  [HN_W-1:0] np_hdr_rd_reg;
+  reg  [   127:0] np_hdr_mem_reg [0:NPH_N-1];
+
+  wire            np_wait = np_wait_reg || np2_wait_reg;
+  wire            np_wait_two = np_wait_reg && np2_wait_reg;
+  wire [   127:0] np_wait_hdr = np_wait_reg ? hdr_reg : hdr2_reg;
+  wire [HN_W-1:0] np_hdr_wr_second = np_next(np_hdr_wr_reg);
+
+  always @(posedge clk) begin
+    if (flush) begin
+      np_wait_reg   <= 1'b0;
+      np2_wait_reg  <= 1'b0;
+      np_hdr_wr_reg <= {HN_W{1'b0}};
+      np_hdr_rd_reg <= {HN_W{1'b0}};
+    end else begin
+      np_wait_reg  <= np_push;
+      np2_wait_reg <= np2_push;
+      if (np_wait_two) np_hdr_wr_reg <= np_next(np_hdr_wr_second);
+      else if (np_wait) np_hdr_wr_reg <= np_hdr_wr_second;
+      if (np_pop) np_hdr_rd_reg <= np_next(np_hdr_rd_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (np_wait) np_hdr_mem_reg[np_hdr_wr_reg] <= np_wait_hdr;
+    if (np_wait_two) np_hdr_mem_reg[np_hdr_wr_second] <= hdr2_reg;
+  end
+
+  assign mq_np_hdr = (np_wait && (np_hdr_rd_reg == np_hdr_wr_reg)) ? np_wait_hdr :
+      np_hdr_mem_reg[np_hdr_rd_reg];
 
 endmodule

@@ -88,6 +88,7 @@ module spk_rx_stream_in #(
     // the router's report flag above it
     output wire         hq_push,
     output wire [128:0] hq_hdr,
+    output wire [127:0] hq2_hdr,
 
     // lookup failure
     output wire                    lk_evt_valid,
@@ -572,6 +573,7 @@ module spk_rx_stream_in #(
       .se_data      (se_data),
       .hq_push      (hq_push),
       .hq_hdr       (hq_hdr),
+      .hq2_hdr      (hq2_hdr),
       .in_cr_ph_n   (in_cr_ph_n),
       .in_cr_pd     (in_cr_pd),
       .in_cr_nph_n  (in_cr_nph_n),

@@ -16,7 +16,8 @@ module spk_rx_stream_out #(
     parameter PH_W     = 8,
     parameter NQ_W     = 8,
     parameter VQ_W     = 2 * REC_W + 149 + 2 * $clog2(P_ROWS),
-    parameter HQ_N     = 48
+    parameter HQ_N     = 48,
+    parameter SEG_N    = `SPK_SEG_N
 ) (
     input wire clk,
     input wire rst,
@@ -94,10 +95,18 @@ module spk_rx_stream_out #(
     // raw headers in end record order, and the error event of each verdict
     input  wire                       hq_push,
     input  wire [              128:0] hq_hdr,
+    // read only with two segments
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [              127:0] hq2_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                       vd_log_valid,
     output wire [         FUNC_W-1:0] vd_log_func,
     output wire [`SPK_EVT_CODE_W-1:0] vd_log_code,
-    output wire [              127:0] vd_log_hdr
+    output wire [              127:0] vd_log_hdr,
+
+    // headers of the two records in log order, for the buffers
+    output wire [              127:0] vd_hdr,
+    output wire [              127:0] vd2_hdr
 );
 
   // --------------------------------------------------------------------------
@@ -436,6 +445,47 @@ module spk_rx_stream_out #(
       .full     (hq_full)
   );
 
+  // Headers of second end records, which only two segments can have. They
+  // are pushed a cycle late from registers, to keep the beat fire off a
+  // 128-bit write, and the verdict comes later than that.
+  wire [127:0] hq2_head;
+
+  generate
+    if (SEG_N > 1) begin : g_second_header
+      reg         hq2_push_reg;
+      reg [127:0] hq2_hdr_reg;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire        hq2_empty;
+      wire        hq2_full;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (rst) begin
+          hq2_push_reg <= 1'b0;
+        end else begin
+          hq2_push_reg <= hq_push;
+        end
+        hq2_hdr_reg <= hq2_hdr;
+      end
+
+      spk_rx_stream_fifo #(
+          .WIDTH(128),
+          .DEPTH(HQ_N)
+      ) u_second_header_queue (
+          .clk      (clk),
+          .rst      (rst),
+          .push     (hq2_push_reg),
+          .push_data(hq2_hdr_reg),
+          .pop      (hq_pop),
+          .head     (hq2_head),
+          .empty    (hq2_empty),
+          .full     (hq2_full)
+      );
+    end else begin : g_one_header
+      assign hq2_head = 128'd0;
+    end
+  endgenerate
+
   // --------------------------------------------------------------------------
   // Tag queue
   // --------------------------------------------------------------------------
@@ -556,10 +606,13 @@ module spk_rx_stream_out #(
       .rx_discard_count(rx_discard_count),
       .hq_pop          (hq_pop),
       .hq_head         (hq_head),
+      .hq2_head        (hq2_head),
       .vd_log_valid    (vd_log_valid),
       .vd_log_func     (vd_log_func),
       .vd_log_code     (vd_log_code),
-      .vd_log_hdr      (vd_log_hdr)
+      .vd_log_hdr      (vd_log_hdr),
+      .vd_hdr          (vd_hdr),
+      .vd2_hdr         (vd2_hdr)
   );
 
 endmodule

@@ -41,9 +41,10 @@ module spk_rx_stream_side #(
     output wire            se_push,
     output wire [SE_W-1:0] se_data,
 
-    // raw header of each TLP with an end record
+    // raw header of each TLP with an end record, the second one beside it
     output wire         hq_push,
     output wire [128:0] hq_hdr,
+    output wire [127:0] hq2_hdr,
 
     // credits of TLPs that need no verdict
     output wire [1:0] in_cr_ph_n,
@@ -190,6 +191,7 @@ module spk_rx_stream_side #(
   assign hq_hdr = (ph_c1 && ctx_act[1] && !(ph_c0 && ctx_act[0])) ?
       {ctx_report[1], ctx_raw[255:128]} :
                                           {ctx_report[0], ctx_raw[127:0]};
+  assign hq2_hdr = ctx_raw[255:128];
   assign in_cr_ph_n = beat_fire ? cr_ph_n : 2'd0;
   assign in_cr_pd = beat_fire ? cr_pd : 10'd0;
   assign in_cr_nph_n = beat_fire ? cr_nph_n : 2'd0;

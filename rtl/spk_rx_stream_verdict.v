@@ -78,10 +78,15 @@ module spk_rx_stream_verdict #(
     // raw headers in verdict order, and the error event of each verdict
     output wire                       hq_pop,
     input  wire [              128:0] hq_head,
+    input  wire [              127:0] hq2_head,
     output wire                       vd_log_valid,
     output wire [         FUNC_W-1:0] vd_log_func,
     output wire [`SPK_EVT_CODE_W-1:0] vd_log_code,
-    output wire [              127:0] vd_log_hdr
+    output wire [              127:0] vd_log_hdr,
+
+    // headers of the two records in log order, for the buffers
+    output wire [              127:0] vd_hdr,
+    output wire [              127:0] vd2_hdr
 );
 
   // --------------------------------------------------------------------------
@@ -394,6 +399,8 @@ module spk_rx_stream_verdict #(
   assign vd_log_func = log_func_reg;
   assign vd_log_code = log_code_reg;
   assign vd_log_hdr = log_hdr_reg;
+  assign vd_hdr = log_order(hq_head[127:0]);
+  assign vd2_hdr = log_order(hq2_head);
 
   // The count follows its verdict by a cycle, to keep the tag compare out of
   // the 32-bit increment.

@@ -698,13 +698,14 @@ def write_case(case, out_dir, keys):
                 m["check"]))
     with open(os.path.join(out_dir, "exp_p.txt"), "w") as f:
         for t in expect_p:
-            f.write("%x %x %x %x %x %s\n" % (t.func, t.addr & (0xFFFFF if t.func == 0 else 0xFFFF),
-                                           t.len_dw, t.fbe, t.lbe, le_hex(t.payload, 512)))
+            f.write("%x %x %x %x %x %s %x\n" % (
+                t.func, t.addr & (0xFFFFF if t.func == 0 else 0xFFFF), t.len_dw, t.fbe, t.lbe,
+                le_hex(t.payload, 512), log_order(t.hdr_bytes)))
     with open(os.path.join(out_dir, "exp_np.txt"), "w") as f:
         for t in expect_np:
-            f.write("%x %x %x %x %x %x %x %x %x %x\n" % (
+            f.write("%x %x %x %x %x %x %x %x %x %x %x\n" % (
                 t.func, t.addr & (0xFFFFF if t.func == 0 else 0xFFFF), t.len_dw, t.fbe, t.lbe,
-                t.reqid, t.tag, t.attr, t.tc, t.seq))
+                t.reqid, t.tag, t.attr, t.tc, t.seq, log_order(t.hdr_bytes)))
     with open(os.path.join(out_dir, "exp_cv.txt"), "w") as f:
         for t in expect_cv:
             f.write("%x %d %x %d %x %x %x %s\n" % (

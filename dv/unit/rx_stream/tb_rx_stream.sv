@@ -148,6 +148,7 @@ module tb_rx_stream;
   wire [             10:0] mq_p_len_dw;
   wire [              3:0] mq_p_fbe;
   wire [              3:0] mq_p_lbe;
+  wire [            127:0] mq_p_hdr;
   wire [       DATA_W-1:0] mq_p_data;
   wire                     mq_p_data_valid;
   reg                      mq_p_data_ready = 0;
@@ -164,6 +165,7 @@ module tb_rx_stream;
   wire [              2:0] mq_np_attr;
   wire [              2:0] mq_np_tc;
   wire [             15:0] mq_np_seq;
+  wire [            127:0] mq_np_hdr;
   wire                     cb_wr_valid;
   wire [        ROW_W-1:0] cb_wr_row;
   wire [       DATA_W-1:0] cb_wr_data;
@@ -364,6 +366,7 @@ module tb_rx_stream;
       .mq_p_len_dw           (mq_p_len_dw),
       .mq_p_fbe              (mq_p_fbe),
       .mq_p_lbe              (mq_p_lbe),
+      .mq_p_hdr              (mq_p_hdr),
       .mq_p_data             (mq_p_data),
       .mq_p_data_valid       (mq_p_data_valid),
       .mq_p_data_ready       (mq_p_data_ready),
@@ -380,6 +383,7 @@ module tb_rx_stream;
       .mq_np_attr            (mq_np_attr),
       .mq_np_tc              (mq_np_tc),
       .mq_np_seq             (mq_np_seq),
+      .mq_np_hdr             (mq_np_hdr),
       .cb_wr_valid           (cb_wr_valid),
       .cb_wr_row             (cb_wr_row),
       .cb_wr_data            (cb_wr_data),
@@ -436,6 +440,7 @@ module tb_rx_stream;
     logic [3:0] fbe;
     logic [3:0] lbe;
     logic [4095:0] payload;
+    logic [127:0] hdr;
   } exp_p_t;
 
   typedef struct {
@@ -449,6 +454,7 @@ module tb_rx_stream;
     logic [2:0] attr;
     logic [2:0] tc;
     logic [15:0] seq;
+    logic [127:0] hdr;
   } exp_np_t;
 
   typedef struct {
@@ -571,14 +577,15 @@ module tb_rx_stream;
     while (!$feof(
         fd
     )) begin
-      n = $fscanf(fd, "%h %h %h %h %h %h\n", h0, h1, h2, h3, h4, w0);
-      if (n == 6) begin
+      n = $fscanf(fd, "%h %h %h %h %h %h %h\n", h0, h1, h2, h3, h4, w0, t0);
+      if (n == 7) begin
         p.func = h0[FUNC_W-1:0];
         p.addr = h1[31:0];
         p.len = int'(h2);
         p.fbe = h3[3:0];
         p.lbe = h4[3:0];
         p.payload = w0;
+        p.hdr = t0;
         exp_p.push_back(p);
       end
     end
@@ -587,8 +594,9 @@ module tb_rx_stream;
     while (!$feof(
         fd
     )) begin
-      n = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h\n", h0, h1, h2, h3, h4, h5, h6, h7, h8, h9);
-      if (n == 10) begin
+      n = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h\n", h0, h1, h2, h3, h4, h5, h6, h7, h8, h9,
+                  t0);
+      if (n == 11) begin
         q.func = h0[FUNC_W-1:0];
         q.addr = h1[31:0];
         q.len = int'(h2);
@@ -599,6 +607,7 @@ module tb_rx_stream;
         q.attr = h7[2:0];
         q.tc = h8[2:0];
         q.seq = h9[15:0];
+        q.hdr = t0;
         exp_np.push_back(q);
       end
     end
@@ -986,16 +995,18 @@ module tb_rx_stream;
           p = exp_p[p_hdr_idx];
           check(
               mq_p_func == p.func && mq_p_addr == p.addr && int'(mq_p_len_dw) == p.len &&
-                mq_p_fbe == p.fbe && mq_p_lbe == p.lbe,
+                mq_p_fbe == p.fbe && mq_p_lbe == p.lbe && mq_p_hdr == p.hdr,
               $sformatf(
-              "posted header %0d: got %h %h %0d exp %h %h %0d",
+              "posted header %0d: got %h %h %0d %h exp %h %h %0d %h",
               p_hdr_idx,
               mq_p_func,
               mq_p_addr,
               mq_p_len_dw,
+              mq_p_hdr,
               p.func,
               p.addr,
-              p.len
+              p.len,
+              p.hdr
               ));
         end
         p_hdr_idx++;
@@ -1032,8 +1043,8 @@ module tb_rx_stream;
               mq_np_func == q.func && mq_np_addr == q.addr && int'(mq_np_len_dw) == q.len &&
                 mq_np_fbe == q.fbe && mq_np_lbe == q.lbe && mq_np_reqid == q.reqid &&
                 mq_np_tag == q.tag && mq_np_attr == q.attr && mq_np_tc == q.tc &&
-                mq_np_seq == q.seq,
-              $sformatf("read request %0d", np_idx));
+                mq_np_seq == q.seq && mq_np_hdr == q.hdr,
+              $sformatf("read request %0d: header %h exp %h", np_idx, mq_np_hdr, q.hdr));
         end
         np_idx++;
       end
