@@ -245,6 +245,7 @@ module spk_top #(
   wire [                           7:0] mq_p_tag;
   wire [                           2:0] mq_p_attr;
   wire [                           2:0] mq_p_tc;
+  wire [                         127:0] mq_p_hdr;
   wire [                    DATA_W-1:0] mq_p_data;
   wire                                  mq_p_data_valid;
   wire                                  mq_p_data_last;
@@ -258,6 +259,7 @@ module spk_top #(
   wire [                           7:0] mq_np_tag;
   wire [                           2:0] mq_np_attr;
   wire [                           2:0] mq_np_tc;
+  wire [                         127:0] mq_np_hdr;
   wire [                          15:0] mq_np_seq;
   wire                                  cb_wr_valid;
   wire [                     ROW_W-1:0] cb_wr_row;
@@ -500,6 +502,7 @@ module spk_top #(
   wire [                           7:0] mx_req_tag;
   wire [                           2:0] mx_req_attr;
   wire [                           2:0] mx_req_tc;
+  wire [                         127:0] mx_req_hdr;
   wire [                     EVT_N-1:0] evt_valid;
   wire [              EVT_N*FUNC_W-1:0] evt_func;
   wire [     EVT_N*`SPK_EVT_CODE_W-1:0] evt_code;
@@ -851,6 +854,7 @@ module spk_top #(
       .mq_p_tag              (mq_p_tag),
       .mq_p_attr             (mq_p_attr),
       .mq_p_tc               (mq_p_tc),
+      .mq_p_hdr              (mq_p_hdr),
       .mq_p_data             (mq_p_data),
       .mq_p_data_valid       (mq_p_data_valid),
       .mq_p_data_ready       (mq_p_data_ready),
@@ -866,6 +870,7 @@ module spk_top #(
       .mq_np_tag             (mq_np_tag),
       .mq_np_attr            (mq_np_attr),
       .mq_np_tc              (mq_np_tc),
+      .mq_np_hdr             (mq_np_hdr),
       .mq_np_seq             (mq_np_seq),
       .cb_wr_valid           (cb_wr_valid),
       .cb_wr_row             (cb_wr_row),
@@ -908,6 +913,7 @@ module spk_top #(
       .mq_p_tag              (mq_p_tag),
       .mq_p_attr             (mq_p_attr),
       .mq_p_tc               (mq_p_tc),
+      .mq_p_hdr              (mq_p_hdr),
       .mq_p_data             (mq_p_data),
       .mq_p_data_valid       (mq_p_data_valid),
       .mq_p_data_ready       (mq_p_data_ready),
@@ -923,6 +929,7 @@ module spk_top #(
       .mq_np_tag             (mq_np_tag),
       .mq_np_attr            (mq_np_attr),
       .mq_np_tc              (mq_np_tc),
+      .mq_np_hdr             (mq_np_hdr),
       .mq_np_seq             (mq_np_seq),
       .if_fence              (if_fence),
       .cfg_bus               (cfg_bus),
@@ -980,6 +987,7 @@ module spk_top #(
       .mx_req_tag            (mx_req_tag),
       .mx_req_attr           (mx_req_attr),
       .mx_req_tc             (mx_req_tc),
+      .mx_req_hdr            (mx_req_hdr),
       .mmio_evt_valid        (mmio_evt_valid),
       .mmio_evt_func         (mmio_evt_func),
       .mmio_evt_code         (mmio_evt_code),
@@ -1684,6 +1692,7 @@ module spk_top #(
       .mx_req_tag          (mx_req_tag),
       .mx_req_attr         (mx_req_attr),
       .mx_req_tc           (mx_req_tc),
+      .mx_req_hdr          (mx_req_hdr),
       .mx_cpl_tx_valid     (mx_cpl_tx_valid),
       .mx_cpl_tx_ready     (mx_cpl_tx_ready),
       .mx_cpl_tx_func      (mx_cpl_tx_func),
