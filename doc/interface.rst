@@ -313,7 +313,8 @@ The MMIO master hands them to the MSI-X unit in the order it takes them, and
 the MSI-X unit completes the reads. A table write is handed over only after
 every earlier write has its B response, and a table read waits for earlier
 writes as an AXI read does. Both carry the requester ID, tag, TC and Attr of
-their TLP, which the header log of a table access of the wrong size needs.
+their TLP for the completion, and its received header for the header log of
+a table access of the wrong size.
 
 A request taken while its function is fenced is not issued. A write is
 dropped, and a read ends with one CA completion without data, queued behind
@@ -2317,8 +2318,8 @@ so no ERR_COR is sent.
 The header log holds the header of the TLP of the first error. Byte 0 of the
 header is in bits [31:24] of DW 0, as the PCIe header log is laid out. An
 error without a TLP (a completion timeout) logs a header of zero. A table
-access of the wrong size logs a memory request header whose address field
-holds the BAR0 offset of the access. The First Error Pointer and the header
+access of the wrong size logs the header of its TLP as received, as every
+other error with a TLP does. The First Error Pointer and the header
 log are valid while the status bit that the pointer names is set. The host
 releases them by clearing that bit. When no first error is held they keep
 their last values, and after ``rst`` they read zero.
