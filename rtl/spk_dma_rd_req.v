@@ -94,7 +94,8 @@ module spk_dma_rd_req #(
   wire q_push = s_dma_arvalid && s_dma_arready;
   wire q_pop;
 
-  assign s_dma_arready = (q_count_reg != Q_N);
+  // gated by rst directly, as the count clears only at the first reset edge
+  assign s_dma_arready = (q_count_reg != Q_N) && !rst;
 
   integer q;
 

@@ -507,7 +507,9 @@ module spk_dma_rel #(
     end
   end
 
-  assign s_dma_rvalid = (r_count_reg != 0);
+  // The reset is synchronous, so the count still shows the cycle before in
+  // the first cycle of rst. The valid is gated by rst itself for that cycle.
+  assign s_dma_rvalid = (r_count_reg != 0) && !rst;
   assign s_dma_rid    = r_id_reg[r_rd_reg];
   assign s_dma_rdata  = r_zero ? {DATA_W{1'b0}} : r_stage_reg ? stage_rd_data : r_data_reg[r_rd_reg];
   assign s_dma_rresp  = r_zero ? RESP_SLVERR : r_resp_reg[r_rd_reg];

@@ -93,7 +93,9 @@ module spk_dma_wr #(
   wire q_push = s_dma_awvalid && s_dma_awready;
   wire q_pop;
 
-  assign s_dma_awready = (q_count_reg != 2'd2);
+  // The AXI outputs are gated by rst directly, because the registers behind
+  // them clear only at the first edge of the reset.
+  assign s_dma_awready = (q_count_reg != 2'd2) && !rst;
 
   integer q;
 
@@ -178,7 +180,7 @@ module spk_dma_wr #(
     end
   endfunction
 
-  assign s_dma_wready = cur_valid_reg && o_room;
+  assign s_dma_wready = cur_valid_reg && o_room && !rst;
   assign q_pop = (q_count_reg != 2'd0) && (!cur_valid_reg || (w_fire && burst_end));
 
   always @(posedge clk) begin
@@ -374,7 +376,7 @@ module spk_dma_wr #(
     end
   end
 
-  assign s_dma_bvalid = (b_count_reg != 0);
+  assign s_dma_bvalid = (b_count_reg != 0) && !rst;
   assign s_dma_bid    = b_id_reg[b_rd_reg];
   assign s_dma_bresp  = b_resp_reg[b_rd_reg];
   assign b_done_valid = b_pop;

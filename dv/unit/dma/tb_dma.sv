@@ -1292,6 +1292,37 @@ module tb_dma;
   end
 
   // --------------------------------------------------------------------------
+  // AXI outputs under reset
+  // --------------------------------------------------------------------------
+  // Cycles of rst, and for each of awready, wready, bvalid, arready and
+  // rvalid the cycles of rst in which it was high, from power-up on
+  localparam string RST_OUT_NAME[5] = '{"awready", "wready", "bvalid", "arready", "rvalid"};
+  int rst_cycles = 0;
+  int rst_high[5] = '{0, 0, 0, 0, 0};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rst_cycles++;
+      if (awready) rst_high[0]++;
+      if (wready) rst_high[1]++;
+      if (bvalid) rst_high[2]++;
+      if (arready) rst_high[3]++;
+      if (rvalid) rst_high[4]++;
+    end
+  end
+
+  task automatic check_rst_outputs(input int cycles0, input int high0[5], input int cycles,
+                                   input string when);
+    if (rst_cycles - cycles0 != cycles)
+      error($sformatf("%0d cycles of rst %s, expected %0d", rst_cycles - cycles0, when, cycles));
+    for (int k = 0; k < 5; k++) begin
+      if (rst_high[k] != high0[k])
+        error($sformatf("%s high in %0d of %0d cycles of rst %s", RST_OUT_NAME[k],
+                        rst_high[k] - high0[k], rst_cycles - cycles0, when));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Case control
   // --------------------------------------------------------------------------
   int case_start = 0;
@@ -1389,6 +1420,8 @@ module tb_dma;
 
   int seed = 1;
   int fence_base;
+  int powerup_cycles;
+  int powerup_high[5];
 
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1404,6 +1437,8 @@ module tb_dma;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     repeat (5) @(posedge clk);
+    powerup_cycles = rst_cycles;
+    powerup_high = rst_high;
 
     // ------------------------------------------------------------------
     // Reset is applied with tags allocated, lists and queues filled and the
@@ -2019,6 +2054,110 @@ module tb_dma;
       // the refused read has two beats, and the outstanding reads add theirs
       if (r_slverr - e0 <= 2) error("no outstanding read ended with SLVERR");
       traffic(40, 2 * SLOT_ROWS);
+      wait_idle(20000);
+    end
+    end_case();
+
+    // ------------------------------------------------------------------
+    // Every AXI ready and valid is low in every cycle of rst, the first
+    // included: at power-up, after idle cycles, and with a burst part-way
+    // through its W beats, a B response and R beats held. A link reset
+    // leaves the port answering.
+    begin_case("axi_outputs_low_in_reset");
+    defaults();
+    wait_idle(5000);
+    begin
+      automatic int c0;
+      automatic int h0[5];
+      automatic int waited = 0;
+      if (powerup_cycles != 5) error($sformatf("%0d cycles of rst at power-up", powerup_cycles));
+      for (int k = 0; k < 5; k++) begin
+        if (powerup_high[k] != 0)
+          error($sformatf("%s high in %0d of 5 cycles of rst at power-up", RST_OUT_NAME[k],
+                          powerup_high[k]));
+      end
+
+      // idle
+      repeat (50) @(posedge clk);
+      c0 = rst_cycles;
+      h0 = rst_high;
+      rst <= 1'b1;
+      repeat (4) @(posedge clk);
+      rst <= 1'b0;
+      @(posedge clk);
+      check_rst_outputs(c0, h0, 4, "after idle cycles");
+      repeat (5) @(posedge clk);
+
+      // a B response and the R beats of a read held, a write waiting for W
+      r_ready_pct = 0;
+      b_ready_pct = 0;
+      add_write(1, 2, 1, 0, 0);
+      add_read(2, 2, 2, 0, 0);
+      while (!(bvalid && rvalid) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      w_gap_pct = 100;
+      add_write(3, 2, 4, 0, 0);
+      while (!wready && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!(awready && wready && bvalid && arready && rvalid))
+        error("outputs not all high before the reset");
+
+      // Held across a link reset, the port keeps answering.
+      link_reset <= 1'b1;
+      for (int k = 0; k < 4; k++) begin
+        @(negedge clk);
+        if (!(awready && wready && bvalid && arready && rvalid))
+          error($sformatf("awready %0d wready %0d bvalid %0d arready %0d rvalid %0d in link_reset",
+                          awready, wready, bvalid, arready, rvalid));
+        @(posedge clk);
+      end
+      link_reset <= 1'b0;
+      @(posedge clk);
+
+      // The first cycle of rst is seen before the edge that resets the
+      // registers.
+      c0 = rst_cycles;
+      h0 = rst_high;
+      rst <= 1'b1;
+      @(negedge clk);
+      if (awready || wready || bvalid || arready || rvalid)
+        error($sformatf(
+              "awready %0d wready %0d bvalid %0d arready %0d rvalid %0d in the first cycle of rst",
+              awready, wready, bvalid, arready, rvalid));
+      repeat (4) @(posedge clk);
+      rst <= 1'b0;
+      @(posedge clk);
+      check_rst_outputs(c0, h0, 4, "with traffic held");
+
+      // the reset dropped every burst and tag
+      aw_q.delete();
+      ar_q.delete();
+      w_q.delete();
+      w_last_q.delete();
+      for (int i = 0; i < 16; i++) begin
+        exp_b[i].delete();
+        exp_r[i].delete();
+        exp_rlast[i].delete();
+      end
+      exp_kind.delete();
+      beat_func.delete();
+      exp_mwr.delete();
+      exp_mrd.delete();
+      for (int t = 0; t < TAG_N; t++) tag_busy[t] = 0;
+      foreach (req[i]) req[i].active = 0;
+      active_q.delete();
+      reads_open  = 0;
+      writes_open = 0;
+      w_mid = 0;
+      r_mid = 0;
+      allocated = retired;
+      defaults();
+      repeat (5) @(posedge clk);
+      traffic(20, 2 * SLOT_ROWS);
       wait_idle(20000);
     end
     end_case();
