@@ -154,6 +154,8 @@ module spk_dma_rel #(
   reg               pipe_data_reg;
   reg  [       1:0] pipe_resp_reg;
   reg               pipe_last_reg;
+  reg               pipe_end_reg;
+  reg  [ TAG_W-1:0] pipe_tag_reg;
   reg  [  ID_W-1:0] pipe_id_reg;
   reg  [FUNC_W-1:0] pipe_func_reg;
 
@@ -193,10 +195,6 @@ module spk_dma_rel #(
   wire fast_final = fast && (fast_beats == 9'd1);
   wire take_any = take || fast;
   wire [TAG_W-1:0] take_tag = fast ? verdict_ready_tag : pick;
-
-
-  assign rel_done_valid = final_beat || fast_final;
-  assign rel_done_tag = fast_final ? verdict_ready_tag : cur_tag_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -411,12 +409,16 @@ module spk_dma_rel #(
       pipe_data_reg <= 1'b0;
       pipe_resp_reg <= RESP_OKAY;
       pipe_last_reg <= 1'b0;
+      pipe_end_reg  <= 1'b0;
+      pipe_tag_reg  <= {TAG_W{1'b0}};
       pipe_id_reg   <= {ID_W{1'b0}};
       pipe_func_reg <= {FUNC_W{1'b0}};
     end else if (issue) begin
       pipe_data_reg <= !zero_beat;
       pipe_resp_reg <= zero_beat ? RESP_SLVERR : RESP_OKAY;
       pipe_last_reg <= cur_last && (cur_left == 9'd1);
+      pipe_end_reg  <= (cur_left == 9'd1);
+      pipe_tag_reg  <= cur_tag_reg;
       pipe_id_reg   <= cur_id;
       pipe_func_reg <= cur_func;
     end
@@ -428,6 +430,8 @@ module spk_dma_rel #(
   reg  [DATA_W-1:0] r_data_reg                           [0:R_N-1];
   reg  [       1:0] r_resp_reg                           [0:R_N-1];
   reg               r_last_reg                           [0:R_N-1];
+  reg               r_end_reg                            [0:R_N-1];
+  reg  [ TAG_W-1:0] r_tag_reg                            [0:R_N-1];
   reg  [  ID_W-1:0] r_id_reg                             [0:R_N-1];
   reg  [FUNC_W-1:0] r_func_reg                           [0:R_N-1];
   reg  [   R_W-1:0] r_wr_reg;
@@ -444,6 +448,8 @@ module spk_dma_rel #(
       for (i = 0; i < R_N; i = i + 1) begin
         r_resp_reg[i] <= RESP_OKAY;
         r_last_reg[i] <= 1'b0;
+        r_end_reg[i]  <= 1'b0;
+        r_tag_reg[i]  <= {TAG_W{1'b0}};
         r_id_reg[i]   <= {ID_W{1'b0}};
         r_func_reg[i] <= {FUNC_W{1'b0}};
       end
@@ -466,11 +472,15 @@ module spk_dma_rel #(
     if (!rst && fast) begin
       r_resp_reg[r_wr_reg] <= RESP_OKAY;
       r_last_reg[r_wr_reg] <= tag_last[verdict_ready_tag] && fast_final;
+      r_end_reg[r_wr_reg]  <= fast_final;
+      r_tag_reg[r_wr_reg]  <= verdict_ready_tag;
       r_id_reg[r_wr_reg]   <= fast_id;
       r_func_reg[r_wr_reg] <= fast_func;
     end else if (!rst && pipe_valid_reg) begin
       r_resp_reg[r_wr_reg] <= pipe_resp_reg;
       r_last_reg[r_wr_reg] <= pipe_last_reg;
+      r_end_reg[r_wr_reg]  <= pipe_end_reg;
+      r_tag_reg[r_wr_reg]  <= pipe_tag_reg;
       r_id_reg[r_wr_reg]   <= pipe_id_reg;
       r_func_reg[r_wr_reg] <= pipe_func_reg;
     end
@@ -516,5 +526,10 @@ module spk_dma_rel #(
   assign s_dma_rlast  = r_last_reg[r_rd_reg];
   assign r_done_valid = r_pop && s_dma_rlast;
   assign r_done_func  = r_func_reg[r_rd_reg];
+
+  // A read is released when its final beat leaves on R, not when it enters
+  // the FIFO, because its tag must stay taken while its beats are held.
+  assign rel_done_valid = r_pop && r_end_reg[r_rd_reg];
+  assign rel_done_tag   = r_tag_reg[r_rd_reg];
 
 endmodule

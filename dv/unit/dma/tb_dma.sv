@@ -960,6 +960,7 @@ module tb_dma;
     int ps;
     longint unsigned addr;
     int bytes;
+    int len;
     logic [2:0] status;
     int want_match;
     int want_quiet;
@@ -980,10 +981,19 @@ module tb_dma;
     e.ps = ps;
     e.addr = a;
     e.bytes = bytes;
+    e.len = bytes;
     e.status = status;
     e.want_match = want_match;
     e.want_quiet = want_quiet;
     early_q.push_back(e);
+  endtask
+
+  // a Successful Completion that carries only part of the bytes left
+  task automatic push_early_part(input int t, input int f, input bit pv, input int ps,
+                                 input longint unsigned a, input int bytes, input int len,
+                                 input int want_match, input int want_quiet);
+    push_early(t, f, pv, ps, a, bytes, `SPK_CPL_SC, want_match, want_quiet);
+    early_q[$].len = len;
   endtask
 
   // lookups of a case and their results
@@ -1111,7 +1121,7 @@ module tb_dma;
         cl_stream <= e.ps[STREAM_W-1:0];
         cl_laddr <= 7'(e.addr);
         cl_bcnt <= 12'(e.bytes);
-        cl_len_dw <= (e.status == `SPK_CPL_SC) ? 11'(e.bytes / 4) : 11'd0;
+        cl_len_dw <= (e.status == `SPK_CPL_SC) ? 11'(e.len / 4) : 11'd0;
         cl_status <= e.status;
         early_n++;
       end else if (forge_expect.size() > 0) begin
@@ -1706,6 +1716,7 @@ module tb_dma;
       e.ps = if_stream[STREAM_W*f+:STREAM_W];
       e.addr = a;
       e.bytes = bytes;
+      e.len = bytes;
       e.want_match = 0;
       e.want_quiet = 0;
       // a well-formed SC, then CA and UR, while ready stays low
@@ -2159,6 +2170,80 @@ module tb_dma;
       repeat (5) @(posedge clk);
       traffic(20, 2 * SLOT_ROWS);
       wait_idle(20000);
+    end
+    end_case();
+
+    // ------------------------------------------------------------------
+    // A read of four beats, as many as the R FIFO holds, ends with an error
+    // status while rready is low, so its beats wait in the FIFO. Until they
+    // have left its tag stays taken and the completions that still name it
+    // are dropped quietly. Afterwards they are unexpected.
+    begin_case("status_end_beats_held");
+    defaults();
+    wait_idle(5000);
+    for (int i = 0; i < 4; i++) begin
+      automatic logic [2:0] status = (i == 1) ? `SPK_CPL_CA : (i == 2) ? 3'b011 : `SPK_CPL_UR;
+      automatic int f = (i == 3) ? 3 : 2;
+      automatic bit pv = if_bound[f];
+      automatic int ps = if_stream[STREAM_W*f+:STREAM_W];
+      automatic int beats = 4;
+      automatic int ri = next_req;
+      automatic int e0 = r_slverr;
+      automatic int waited = 0;
+      automatic int n0;
+      automatic int t;
+      automatic longint unsigned a;
+      automatic int bytes;
+      if (pv) if_state[2*f+:2] = `SPK_IF_RUN;
+      r_ready_pct = 0;
+      align_bytes = 512;
+      mode_plan.push_back(M_HOLD);
+      add_read(11, f, beats, 0, 0);
+      while (next_req <= ri && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      t = req[ri].tag;
+      a = req[ri].addr;
+      bytes = req[ri].bytes;
+      if (bytes != beats * BYTES) error($sformatf("read of %0d bytes in one MRd", bytes));
+      mark_range(a, bytes, K_ERR);
+      repeat (4) @(posedge clk);
+
+      // the completion that ends the read, and its beats fill the FIFO
+      n0 = early_n;
+      push_early(t, f, pv, ps, a, bytes, status, 1, 0);
+      wait_early(n0, 1);
+      repeat (100) @(posedge clk);
+      if (!rvalid) error("no R beat held");
+
+      // completions that still name the read
+      n0 = early_n;
+      push_early_part(t, f, pv, ps, a, bytes, 64, 0, 1);
+      push_early(t, f, pv, ps, a, bytes, `SPK_CPL_CA, 0, 1);
+      push_early_part(t, f, pv, ps, a + 64, bytes - 64, bytes - 64, 0, 1);
+      push_early(t, f, pv, ps, a, bytes, `SPK_CPL_CRS, 0, 1);
+      wait_early(n0, 4);
+      if (!tag_busy[t]) error($sformatf("tag %0d retired while its R beats were held", t));
+
+      // the beats leave with SLVERR and the tag retires
+      r_ready_pct = 100;
+      waited = 0;
+      while ((tag_busy[t] || reads_open != 0) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (tag_busy[t]) error($sformatf("tag %0d not retired after its R beats", t));
+      if (r_slverr - e0 != beats) begin
+        error($sformatf("%0d SLVERR beats, expected %0d", r_slverr - e0, beats));
+      end
+      n0 = early_n;
+      push_early(t, f, pv, ps, a, bytes, `SPK_CPL_SC, 0, 0);
+      wait_early(n0, 1);
+      req[ri].active = 0;
+      if_state[2*f+:2] = `SPK_IF_UNLOCKED;
+      repeat (30) @(posedge clk);
+      wait_idle(5000);
     end
     end_case();
 
