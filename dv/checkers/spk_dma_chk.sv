@@ -143,6 +143,10 @@ module spk_dma_chk #(
   a_r_error_zero :
   assert property (@(posedge clk) disable iff (rst)
     s_dma_rvalid && (s_dma_rresp != 2'b00) |-> (s_dma_rdata == '0));
+  // from the first cycle of rst
+  a_reset_quiet :
+  assert property (@(posedge clk)
+    rst |-> !s_dma_awready && !s_dma_wready && !s_dma_bvalid && !s_dma_arready && !s_dma_rvalid);
 
   // --------------------------------------------------------------------------
   // Transmit queue handshakes
@@ -267,6 +271,10 @@ module spk_dma_chk #(
 
   a_release_order :
   assert property (@(posedge clk) disable iff (rst) rel_done_valid |-> (rel_done_tag == id_oldest));
+  // a read is released by the R handshake of its final beat
+  a_release_on_r :
+  assert property (@(posedge clk) disable iff (rst)
+    rel_done_valid |-> s_dma_rvalid && s_dma_rready);
   a_release_once :
   assert property (@(posedge clk) disable iff (rst)
     rel_done_valid |-> taken_reg[rel_done_tag] && !released_reg[rel_done_tag]);
