@@ -960,6 +960,7 @@ module tb_dma;
     int ps;
     longint unsigned addr;
     int bytes;
+    int len;
     logic [2:0] status;
     int want_match;
     int want_quiet;
@@ -980,10 +981,19 @@ module tb_dma;
     e.ps = ps;
     e.addr = a;
     e.bytes = bytes;
+    e.len = bytes;
     e.status = status;
     e.want_match = want_match;
     e.want_quiet = want_quiet;
     early_q.push_back(e);
+  endtask
+
+  // a Successful Completion that carries only part of the bytes left
+  task automatic push_early_part(input int t, input int f, input bit pv, input int ps,
+                                 input longint unsigned a, input int bytes, input int len,
+                                 input int want_match, input int want_quiet);
+    push_early(t, f, pv, ps, a, bytes, `SPK_CPL_SC, want_match, want_quiet);
+    early_q[$].len = len;
   endtask
 
   // lookups of a case and their results
@@ -1111,7 +1121,7 @@ module tb_dma;
         cl_stream <= e.ps[STREAM_W-1:0];
         cl_laddr <= 7'(e.addr);
         cl_bcnt <= 12'(e.bytes);
-        cl_len_dw <= (e.status == `SPK_CPL_SC) ? 11'(e.bytes / 4) : 11'd0;
+        cl_len_dw <= (e.status == `SPK_CPL_SC) ? 11'(e.len / 4) : 11'd0;
         cl_status <= e.status;
         early_n++;
       end else if (forge_expect.size() > 0) begin
@@ -1292,6 +1302,37 @@ module tb_dma;
   end
 
   // --------------------------------------------------------------------------
+  // AXI outputs under reset
+  // --------------------------------------------------------------------------
+  // Cycles of rst, and for each of awready, wready, bvalid, arready and
+  // rvalid the cycles of rst in which it was high, from power-up on
+  localparam string RST_OUT_NAME[5] = '{"awready", "wready", "bvalid", "arready", "rvalid"};
+  int rst_cycles = 0;
+  int rst_high[5] = '{0, 0, 0, 0, 0};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rst_cycles++;
+      if (awready) rst_high[0]++;
+      if (wready) rst_high[1]++;
+      if (bvalid) rst_high[2]++;
+      if (arready) rst_high[3]++;
+      if (rvalid) rst_high[4]++;
+    end
+  end
+
+  task automatic check_rst_outputs(input int cycles0, input int high0[5], input int cycles,
+                                   input string when);
+    if (rst_cycles - cycles0 != cycles)
+      error($sformatf("%0d cycles of rst %s, expected %0d", rst_cycles - cycles0, when, cycles));
+    for (int k = 0; k < 5; k++) begin
+      if (rst_high[k] != high0[k])
+        error($sformatf("%s high in %0d of %0d cycles of rst %s", RST_OUT_NAME[k],
+                        rst_high[k] - high0[k], rst_cycles - cycles0, when));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Case control
   // --------------------------------------------------------------------------
   int case_start = 0;
@@ -1389,6 +1430,8 @@ module tb_dma;
 
   int seed = 1;
   int fence_base;
+  int powerup_cycles;
+  int powerup_high[5];
 
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1404,6 +1447,8 @@ module tb_dma;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     repeat (5) @(posedge clk);
+    powerup_cycles = rst_cycles;
+    powerup_high = rst_high;
 
     // ------------------------------------------------------------------
     // Reset is applied with tags allocated, lists and queues filled and the
@@ -1671,6 +1716,7 @@ module tb_dma;
       e.ps = if_stream[STREAM_W*f+:STREAM_W];
       e.addr = a;
       e.bytes = bytes;
+      e.len = bytes;
       e.want_match = 0;
       e.want_quiet = 0;
       // a well-formed SC, then CA and UR, while ready stays low
@@ -2020,6 +2066,184 @@ module tb_dma;
       if (r_slverr - e0 <= 2) error("no outstanding read ended with SLVERR");
       traffic(40, 2 * SLOT_ROWS);
       wait_idle(20000);
+    end
+    end_case();
+
+    // ------------------------------------------------------------------
+    // Every AXI ready and valid is low in every cycle of rst, the first
+    // included: at power-up, after idle cycles, and with a burst part-way
+    // through its W beats, a B response and R beats held. A link reset
+    // leaves the port answering.
+    begin_case("axi_outputs_low_in_reset");
+    defaults();
+    wait_idle(5000);
+    begin
+      automatic int c0;
+      automatic int h0[5];
+      automatic int waited = 0;
+      if (powerup_cycles != 5) error($sformatf("%0d cycles of rst at power-up", powerup_cycles));
+      for (int k = 0; k < 5; k++) begin
+        if (powerup_high[k] != 0)
+          error($sformatf("%s high in %0d of 5 cycles of rst at power-up", RST_OUT_NAME[k],
+                          powerup_high[k]));
+      end
+
+      // idle
+      repeat (50) @(posedge clk);
+      c0 = rst_cycles;
+      h0 = rst_high;
+      rst <= 1'b1;
+      repeat (4) @(posedge clk);
+      rst <= 1'b0;
+      @(posedge clk);
+      check_rst_outputs(c0, h0, 4, "after idle cycles");
+      repeat (5) @(posedge clk);
+
+      // a B response and the R beats of a read held, a write waiting for W
+      r_ready_pct = 0;
+      b_ready_pct = 0;
+      add_write(1, 2, 1, 0, 0);
+      add_read(2, 2, 2, 0, 0);
+      while (!(bvalid && rvalid) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      w_gap_pct = 100;
+      add_write(3, 2, 4, 0, 0);
+      while (!wready && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!(awready && wready && bvalid && arready && rvalid))
+        error("outputs not all high before the reset");
+
+      // Held across a link reset, the port keeps answering.
+      link_reset <= 1'b1;
+      for (int k = 0; k < 4; k++) begin
+        @(negedge clk);
+        if (!(awready && wready && bvalid && arready && rvalid))
+          error($sformatf("awready %0d wready %0d bvalid %0d arready %0d rvalid %0d in link_reset",
+                          awready, wready, bvalid, arready, rvalid));
+        @(posedge clk);
+      end
+      link_reset <= 1'b0;
+      @(posedge clk);
+
+      // The first cycle of rst is seen before the edge that resets the
+      // registers.
+      c0 = rst_cycles;
+      h0 = rst_high;
+      rst <= 1'b1;
+      @(negedge clk);
+      if (awready || wready || bvalid || arready || rvalid)
+        error($sformatf(
+              "awready %0d wready %0d bvalid %0d arready %0d rvalid %0d in the first cycle of rst",
+              awready, wready, bvalid, arready, rvalid));
+      repeat (4) @(posedge clk);
+      rst <= 1'b0;
+      @(posedge clk);
+      check_rst_outputs(c0, h0, 4, "with traffic held");
+
+      // the reset dropped every burst and tag
+      aw_q.delete();
+      ar_q.delete();
+      w_q.delete();
+      w_last_q.delete();
+      for (int i = 0; i < 16; i++) begin
+        exp_b[i].delete();
+        exp_r[i].delete();
+        exp_rlast[i].delete();
+      end
+      exp_kind.delete();
+      beat_func.delete();
+      exp_mwr.delete();
+      exp_mrd.delete();
+      for (int t = 0; t < TAG_N; t++) tag_busy[t] = 0;
+      foreach (req[i]) req[i].active = 0;
+      active_q.delete();
+      reads_open  = 0;
+      writes_open = 0;
+      w_mid = 0;
+      r_mid = 0;
+      allocated = retired;
+      defaults();
+      repeat (5) @(posedge clk);
+      traffic(20, 2 * SLOT_ROWS);
+      wait_idle(20000);
+    end
+    end_case();
+
+    // ------------------------------------------------------------------
+    // A read of four beats, as many as the R FIFO holds, ends with an error
+    // status while rready is low, so its beats wait in the FIFO. Until they
+    // have left its tag stays taken and the completions that still name it
+    // are dropped quietly. Afterwards they are unexpected.
+    begin_case("status_end_beats_held");
+    defaults();
+    wait_idle(5000);
+    for (int i = 0; i < 4; i++) begin
+      automatic logic [2:0] status = (i == 1) ? `SPK_CPL_CA : (i == 2) ? 3'b011 : `SPK_CPL_UR;
+      automatic int f = (i == 3) ? 3 : 2;
+      automatic bit pv = if_bound[f];
+      automatic int ps = if_stream[STREAM_W*f+:STREAM_W];
+      automatic int beats = 4;
+      automatic int ri = next_req;
+      automatic int e0 = r_slverr;
+      automatic int waited = 0;
+      automatic int n0;
+      automatic int t;
+      automatic longint unsigned a;
+      automatic int bytes;
+      if (pv) if_state[2*f+:2] = `SPK_IF_RUN;
+      r_ready_pct = 0;
+      align_bytes = 512;
+      mode_plan.push_back(M_HOLD);
+      add_read(11, f, beats, 0, 0);
+      while (next_req <= ri && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      t = req[ri].tag;
+      a = req[ri].addr;
+      bytes = req[ri].bytes;
+      if (bytes != beats * BYTES) error($sformatf("read of %0d bytes in one MRd", bytes));
+      mark_range(a, bytes, K_ERR);
+      repeat (4) @(posedge clk);
+
+      // the completion that ends the read, and its beats fill the FIFO
+      n0 = early_n;
+      push_early(t, f, pv, ps, a, bytes, status, 1, 0);
+      wait_early(n0, 1);
+      repeat (100) @(posedge clk);
+      if (!rvalid) error("no R beat held");
+
+      // completions that still name the read
+      n0 = early_n;
+      push_early_part(t, f, pv, ps, a, bytes, 64, 0, 1);
+      push_early(t, f, pv, ps, a, bytes, `SPK_CPL_CA, 0, 1);
+      push_early_part(t, f, pv, ps, a + 64, bytes - 64, bytes - 64, 0, 1);
+      push_early(t, f, pv, ps, a, bytes, `SPK_CPL_CRS, 0, 1);
+      wait_early(n0, 4);
+      if (!tag_busy[t]) error($sformatf("tag %0d retired while its R beats were held", t));
+
+      // the beats leave with SLVERR and the tag retires
+      r_ready_pct = 100;
+      waited = 0;
+      while ((tag_busy[t] || reads_open != 0) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (tag_busy[t]) error($sformatf("tag %0d not retired after its R beats", t));
+      if (r_slverr - e0 != beats) begin
+        error($sformatf("%0d SLVERR beats, expected %0d", r_slverr - e0, beats));
+      end
+      n0 = early_n;
+      push_early(t, f, pv, ps, a, bytes, `SPK_CPL_SC, 0, 0);
+      wait_early(n0, 1);
+      req[ri].active = 0;
+      if_state[2*f+:2] = `SPK_IF_UNLOCKED;
+      repeat (30) @(posedge clk);
+      wait_idle(5000);
     end
     end_case();
 
