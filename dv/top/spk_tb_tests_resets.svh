@@ -40,7 +40,7 @@ logic w_held_last;
 
 initial
   if ($value$plusargs("test=%s", reset_watch_name))
-    reset_watch = resets_test(reset_watch_name) && reset_watch_name.substr(0, 9) == "top-reset";
+    reset_watch = resets_test(reset_watch_name) && reset_watch_name.substr(0, 8) == "top-reset";
 
 function automatic string rst_outputs();
   string text;
