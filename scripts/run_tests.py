@@ -15,6 +15,7 @@ import time
 RESULT = re.compile(r"^RESULT: (\S+)\s+(\d+) passed, (\d+) failed\s*$")
 
 
+# Each entry names one RESULT that may fail, never a whole target
 def load_known(path):
     known = {}
     if os.path.exists(path):
@@ -38,11 +39,16 @@ def run_target(target, log_dir, niceness=0):
     for line in open(log, errors="replace"):
         match = RESULT.match(line.strip())
         if match:
-            results.append((match.group(1), int(match.group(2)), int(match.group(3))))
+            results.append((None, match.group(1), int(match.group(2)), int(match.group(3))))
         elif line.startswith("RESULT:"):
             # a result line that cannot be read counts as a failure
-            results.append((target + "-unparsed", 0, 1))
+            results.append((UNEXCUSED, target + " unparsed result", 0, 1))
     return target, proc.returncode, results, log, seconds
+
+
+# Marks a failure of the run itself (exit status, missing or unreadable
+# results), which no entry of the known-failure list can excuse
+UNEXCUSED = object()
 
 
 # Durations of the last run, so that the longest targets start first. A
@@ -183,24 +189,34 @@ def main():
         if code != 0:
             failed += 1
             unexpected.append(target)
+    excused = set()
+    seen = set()
     for target in targets:
         target, code, results, log, seconds = finished[target]
         durations[target] = round(seconds, 1)
-        # A target that exits non-zero or reports nothing has failed
+        # A target that exits non-zero or reports nothing has failed. A non-zero
+        # exit is explained only by a failing result of its own log.
         if not results:
-            results = [(target, 0, 1)]
-        elif code != 0 and all(f == 0 for _, _, f in results):
-            results.append((target, 0, 1))
-        for name, npass, nfail in results:
+            results = [(UNEXCUSED, target + " no result", 0, 1)]
+        elif code != 0 and all(f == 0 for _, _, _, f in results):
+            results.append((UNEXCUSED, "%s exit %d" % (target, code), 0, 1))
+        for mark, name, npass, nfail in results:
             passed += npass
             failed += nfail
+            seen.add(name)
             state = "PASS" if nfail == 0 else "FAIL"
             note = ""
-            if nfail and (name in known or target in known):
-                note = " (known issue: %s)" % known.get(name, known.get(target))
+            if nfail and mark is not UNEXCUSED and name in known:
+                note = " (known issue: %s)" % known[name]
+                excused.add(name)
             elif nfail:
                 unexpected.append(name)
             print("%-4s %-28s %5d passed, %3d failed%s  [%s]" % (state, name, npass, nfail, note, log))
+
+    # An entry that excused nothing is shown, so that a stale one cannot hide
+    for name in sorted(set(known) - excused):
+        how = "passed" if name in seen else "was not reported"
+        print("NOTE known issue %s %s in this run; its entry excuses nothing" % (name, how))
 
     with open(durations_path, "w") as sink:
         json.dump(durations, sink, indent=1, sort_keys=True)

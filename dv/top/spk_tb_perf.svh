@@ -89,7 +89,9 @@ always @(posedge clk) begin
   end
 end
 
-function automatic void perf_report(input string name, input int dir, input bit limited);
+// With result given, the limit is reported as a RESULT of that name alone
+function automatic void perf_report(input string name, input int dir, input bit limited,
+                                    input string result = "");
   longint window;
   real percent;
   window = perf_beats[dir] == 0 ? 0 : perf_last[dir] - perf_first[dir] + 1;
@@ -98,7 +100,11 @@ function automatic void perf_report(input string name, input int dir, input bit 
            name, perf_idle[dir], window, percent, perf_beats[dir], perf_empty[dir],
            dir == PERF_RX ? $sformatf(", %0d refused", perf_refused) : "", PERF_IDLE_LIMIT,
            limited ? "" : " (reported only)");
-  if (limited)
+  if (limited && result != "")
+    named_check(result, window != 0 && percent <= PERF_IDLE_LIMIT,
+                $sformatf("%s idle beats %0.2f%% over the limit of %0.0f%%", name, percent,
+                          PERF_IDLE_LIMIT));
+  else if (limited)
     check(window != 0 && percent <= PERF_IDLE_LIMIT,
           $sformatf("%s idle beats %0.2f%% over the limit of %0.0f%%", name, percent,
                     PERF_IDLE_LIMIT));
@@ -196,7 +202,10 @@ task automatic test_perf_posted(input int count);
   check(u_link.rx_sent - sent_before == count,
         $sformatf("%0d posted writes received, expected %0d", u_link.rx_sent - sent_before, count));
   perf_report("m_tx posted writes", PERF_TX, 1);
-  perf_report("s_rx posted writes", PERF_RX, 1);
+
+  // The 64-bit MMIO master drains 8 bytes a cycle, so the receive figure is a
+  // known miss and is reported under its own name
+  perf_report("s_rx posted writes", PERF_RX, 1, "top-perf-posted-rx-idle");
 endtask
 
 // ----------------------------------------------------------------------------

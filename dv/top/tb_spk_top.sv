@@ -465,19 +465,49 @@ module tb;
   int seed;
   longint unsigned max_cycles;
 
+  // Checks reported as results of their own names, apart from the test's
+  string named_result[$];
+  int named_passed[$];
+  int named_failed[$];
+
+  function automatic void named_check(input string name, input bit condition,
+                                      input string what);
+    int index;
+    index = -1;
+    foreach (named_result[i]) if (named_result[i] == name) index = i;
+    if (index < 0) begin
+      named_result.push_back(name);
+      named_passed.push_back(0);
+      named_failed.push_back(0);
+      index = named_result.size() - 1;
+    end
+    if (condition) begin
+      named_passed[index]++;
+    end else begin
+      named_failed[index]++;
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
   task automatic finish_test();
     string answer;
     string field[$];
-    int passed, failed;
+    int passed, failed, named_fails;
     answer = py("latency");
     $display("latency: %s", answer);
     answer = py("result");
     words(answer, field);
     passed = field[0].atoi() + sv_passed;
     failed = field[1].atoi() + sv_failed + u_dut.u_top_chk.failures;
+    named_fails = 0;
     $display("cycles: %0d of %0d", cycle, max_cycles);
     $display("RESULT: %s %0d passed, %0d failed", test_name, passed, failed);
-    if (failed != 0) $fatal(1, "%s failed", test_name);
+    foreach (named_result[i]) begin
+      $display("RESULT: %s %0d passed, %0d failed", named_result[i], named_passed[i],
+               named_failed[i]);
+      named_fails += named_failed[i];
+    end
+    if (failed != 0 || named_fails != 0) $fatal(1, "%s failed", test_name);
     $finish;
   endtask
 
