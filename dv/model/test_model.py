@@ -1632,6 +1632,66 @@ def aer_logging_and_messages():
 
 
 @case
+def length_off_its_frame():
+    env = Environment(Params("large"))
+    ep = env.ep
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6), (0x150, 3, 4),
+                         (0x164, 0xF, 0x90000000), (0x148, 3, 9)):
+        ep.config_write(0, off, be, val, 2)
+    ep.config_write(1, 0x04, 3, 4, 2)
+    key = bytes(range(32))
+    load_stream(ep, 0, counter=5)
+    for op, f in ((8, 0), (1, 1), (2, 1), (3, 1)):
+        assert ep.command(op, f, 0, 0) == 0
+    write = tlps.mem_write(0, 0x90000100, bytes(range(64)))
+    header = tlps.header_bytes(write)
+    for delta in (-4, -8, -20, 4, 8):
+        key = ep.key(RX, 0, 0, 0)
+        sealed = wire.seal(key, 0, 0, 0, 5, header, bytes(range(64)))
+        framed = sealed[:delta] if delta < 0 else sealed + bytes(delta)
+        ident, credits = env.submit(framed)
+        disp = env.sent[ident]["disp"]
+        assert disp.reason == "malformed length" and credits == {"ph": 1, "pd": 4, "nph": 0,
+                                                                 "npd": 0}
+        assert ep.rx_next[(0, 0, 0)] == 5 and ep.state[1] == 2
+        assert ep.cfg.aer[0].status == 1 << aer.MALF and not ep.cfg.aer[1].status
+        assert ep.cfg.aer[0].header == aer.header_log(header)
+        ep.config_write(0, 0x104, 0xF, 0xFFFFFFFF, 2)
+    ident, _ = env.submit(wire.seal(key, 0, 0, 0, 5, header, bytes(range(64))))
+    assert env.sent[ident]["disp"].action == "deliver" and ep.rx_next[(0, 0, 0)] == 6
+
+
+@case
+def error_headers_of_mmio_reads_and_table_accesses():
+    env = Environment(Params("large"))
+    ep = env.ep
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6), (0x150, 3, 4),
+                         (0x164, 0xF, 0), (0x168, 0xF, 0x40), (0x148, 3, 9)):
+        ep.config_write(0, off, be, val, 2)
+    ep.config_write(1, 0x04, 3, 6, 2)
+    for f, addr, resp, bit in ((0, 0x80006038, 2, aer.COMP_ABORT),
+                               (1, 0x4000006038, 2, aer.COMP_ABORT),
+                               (0, 0x80001000, 3, aer.UNSUP)):
+        read = tlps.mem_read(0, addr, 4, 8)
+        env.submit(tlps.pack(read))
+        assert env.mmio_read_error(f, addr - ep.cfg.func_bar(f), resp)
+        record = ep.cfg.aer[f]
+        assert record.pointer == bit
+        assert record.header == aer.header_log(tlps.header_bytes(read))
+        assert {h for _, _, h in record.firsts} == {tuple(record.header)}
+        ep.config_write(f, 0x104, 0xF, 0xFFFFFFFF, 2)
+    assert aer.header_log(tlps.header_bytes(tlps.mem_read(0, 0x80006038, 4, 8)))[:3] == [
+        0x00000001, 0x0000080F, 0x80006038]
+    for f, addr in ((0, 0x800F0000), (1, 0x400000E000)):
+        read = tlps.mem_read(0, addr, 12, 9)
+        env.submit(tlps.pack(read))
+        record = ep.cfg.aer[f]
+        assert record.pointer == aer.COMP_ABORT
+        assert record.header == aer.header_log(tlps.header_bytes(read))
+        ep.config_write(f, 0x104, 0xF, 0xFFFFFFFF, 2)
+
+
+@case
 def msix_table_and_interrupts():
     ep = enumerated()
     bar = 0x80000000 + 0xF0000

@@ -99,6 +99,14 @@ class Aer:
             self.held = True
             self.header = header_log(header)
 
+    def retake(self, old, new):
+        """The header that the last error logged as old is new instead."""
+        old, new = tuple(header_log(old)), tuple(header_log(new))
+        self.firsts = {(held, pointer, new if logged == old else logged)
+                       for held, pointer, logged in self.firsts}
+        if self.header == list(old):
+            self.header = list(new)
+
     def may_log(self, bit, header):
         """An error that the design may log or drop. A bit of None touches only
         PCI_STATUS, and ANY_BIT stands for any error."""
@@ -274,7 +282,19 @@ def scrub_events(env, send, args):
     return "%d" % value
 
 
+def free_read(env, send, args):
+    """Configuration read of a register that a free outcome decides. Its data
+    is taken as read and judged by the test through last_cpl_data."""
+    f, reg = int(args[0], 0), int(args[1], 0)
+    answer = send(env.cfg_read(f, reg))
+    entry = env.pending.get((env.next_tag - 1) & 0xFF)
+    if entry is not None:
+        entry["mask"] = 0
+    return answer
+
+
 COMMANDS = {
+    "cfg_rd_free": free_read,
     "aer_rd": readback_read,
     "aer_seen": readback_seen,
     "scrub_events": scrub_events,

@@ -1,12 +1,13 @@
 # ============================================================================
 # host.py : host, accelerator memories and scoreboards around the model
 # ============================================================================
+import copy
 import os
 import random
 import sys
 
 from . import aer, tlps, wire
-from .endpoint import RX, TX, Endpoint, first_byte_lower, logged_header
+from .endpoint import RX, TX, Disposition, Endpoint, first_byte_lower, logged_header
 
 HOST_RID = 0x0000
 RESP_OKAY, RESP_SLVERR = 0, 2
@@ -295,7 +296,12 @@ class Environment:
         self.next_id += 1
         before = list(self.ep.fence)
         states_before = list(self.ep.state)
-        disp = self.ep.receive(data, tuple(waiting) + tuple(self.waiting), self.completion_lookup)
+        disp = self.frame_malformed(data)
+        if disp is None:
+            disp = self.ep.receive(data, tuple(waiting) + tuple(self.waiting),
+                                   self.completion_lookup)
+            if disp.reason == "msix size":
+                self.msix_size_header(disp)
         newly = [f for f in range(self.p.func_n) if not before[f] and self.ep.fence[f]]
         disp.ident = ident
         # The release limit holds for a path left idle, on the shortest stream TLP
@@ -355,6 +361,42 @@ class Environment:
         if disp.prefix is None and data[0] >> 5 == 4:
             credits = {"ph": 1, "pd": 0, "nph": 0, "npd": 0}
         return ident, credits
+
+    def frame_malformed(self, data):
+        """A TLP whose Length disagrees with its frame is dropped by the parser
+        and logged as malformed in the PF, and moves no counter (section 8.3).
+        Returns its disposition, or None for a TLP framed as its Length says."""
+        data = bytes(data)
+        prefix = wire.parse_prefix(data)
+        if prefix is None and (not data or data[0] >> 5 == 4):
+            return None
+        start = 12 if prefix is not None else 0
+        header = data[start:start + 16]
+        if len(header) < 12:
+            return None
+        hdr_len = 4 * wire.header_dw(header)
+        header = header[:hdr_len]
+        framed = start + hdr_len + 4 * wire.length_dw(header)
+        if prefix is not None:
+            framed += wire.TAG_BYTES
+        if len(data) == framed:
+            return None
+        disp = Disposition(None, prefix)
+        disp.reason = "malformed length"
+        disp.credits = tlps.header_credits(header)
+        self.ep.log_error(0, aer.MALF, header)
+        return disp
+
+    def msix_size_header(self, disp):
+        """A table access of the wrong size logs the request's own header, where
+        the endpoint logs the BAR0 offset in its address field."""
+        tlp = disp.tlp
+        f = self.ep.cfg.route_address(tlp.address)
+        if f is None:
+            return
+        logged = copy.copy(tlp)
+        logged.address = tlp.address - self.ep.cfg.func_bar(f)
+        self.ep.cfg.aer[f].retake(tlps.header_bytes(logged), logged_header(disp))
 
     def rx_done(self, ident, cycle):
         """Last beat of a TLP accepted. Returns the functions that a write in it
@@ -914,10 +956,11 @@ class Environment:
             for exp in self.mmio_reads:
                 if exp["tag"] == tag and exp["index"] > index:
                     exp["optional"] = True
+            header = logged_header(entry["disp"])
             if resp == 2:
-                self.ep.log_error(func, aer.COMP_ABORT, None, ca_sent=True)
+                self.ep.log_error(func, aer.COMP_ABORT, header, ca_sent=True)
             else:
-                self.ep.log_error(func, aer.UNSUP, None)
+                self.ep.log_error(func, aer.UNSUP, header)
             return True
         self.check(False, "MMIO read error at %#x of function %d with no read" % (addr, func))
         return False

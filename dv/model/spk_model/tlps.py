@@ -148,6 +148,20 @@ def raw_credits(header):
     return {"ph": 0, "pd": 0, "nph": 1, "npd": data}
 
 
+def header_credits(header):
+    """Receive credits of any TLP from its header alone, as section 2.4 counts
+    them: posted for a memory write or a message, none for a completion."""
+    header = bytes(header)
+    length = ((header[2] & 0x03) << 8) | header[3]
+    data = ((length or 1024) + 3) // 4 if header[0] & 0x40 else 0
+    kind = header[0] & 0x1F
+    if kind in (0x0A, 0x0B):
+        return {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
+    if (kind == 0x00 and header[0] & 0x40) or kind >> 3 == 0x2:
+        return {"ph": 1, "pd": data, "nph": 0, "npd": 0}
+    return {"ph": 0, "pd": 0, "nph": 1, "npd": data}
+
+
 def message(requester, code, routing=3, tag=0, data=b""):
     """Msg or MsgD with a 4 DW header. cocotbext-pcie packs no message."""
     length = len(data) // 4
