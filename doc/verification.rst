@@ -18,9 +18,14 @@ Every test is self-checking and prints one result line of the form
 ``RESULT: <test> <n> passed, <m> failed``. A test passes when it reaches the
 end of its sequence with no failed check, no failed assertion and no model
 error. A test that exits without a result line, stops on its cycle watchdog
-or crashes has failed. Tests that fail against the design as it stands are
-listed with a reason in the known-failures list of the testbench, and are
-run and reported in every suite.
+or crashes has failed. A check that measures a known miss of a target is
+reported on a result line of its own name, apart from the other checks of
+its run. Results that fail against the design as it stands are listed by
+that name with a reason in the known-failures list of the testbench, and
+are run and reported in every suite. An entry excuses only the result it
+names, never the other results of its run, a missing result line or a
+failing exit without a failing result, and an entry that excuses nothing in
+a run is printed.
 
 2 Test runs
 ===========
@@ -130,6 +135,18 @@ top-cpl-after-end                              Completions of a read after a UR,
                                                status ended it, while its tag is held and after it has
                                                retired, with their logs
 top-cpl-after-end-small                        The same test in the small build
+top-cpl-end-held, top-cpl-end-held-small       A 4-beat read ended by UR, CA or a reserved status with
+                                               ``s_dma_rready`` low, then a CplD of 64 bytes, a CA copy,
+                                               the CplD of the rest and a CRS copy, for a VF unlocked
+                                               and a VF in RUN
+top-aer-mmio-header, top-aer-mmio-header-small Header log of MMIO reads that end with SLVERR or DECERR
+                                               and of MSI-X table accesses of the wrong size, for the PF
+                                               and for a VF whose BAR0 is above 4 GiB
+top-lock-cfg-race, top-lock-cfg-race-small     A configuration write of an error-class field against
+                                               LOCK of its function, the CMD write at each offset from 2
+                                               cycles after to 6 cycles before the write
+top-stream-frame, top-stream-frame-small       Stream writes whose frame is shorter or longer than their
+                                               Length, then the next write of the sub-stream
 top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start
 top-rx-status                                  Completion statuses, poisoned data, clear messages and
                                                I/O requests, with their answers and logs
@@ -215,6 +232,34 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   ``s_dma_rready`` still low, and the model must still count the tag
   outstanding. Once the SLVERR beats have left, completions with the same
   tag are sent one at a time and each must log an unexpected completion.
+- top-cpl-end-held reads four beats (256 bytes, or 128 in the small build)
+  in one MRd with ``s_dma_rready`` low and ends the read with a completion
+  without data whose byte count is that of the whole read. 100 cycles later
+  it sends a Successful Completion of 64 bytes, a CA copy, the completion of
+  the remaining bytes and a CRS copy. The function's AER status must stay
+  clear while the SLVERR beats are held, and the tag must retire once they
+  have left.
+- top-aer-mmio-header reads one DW at BAR0 offset 0x6038 of the PF (3 DW
+  header) and of VF 1 (4 DW header, VF BAR0 at 0x40_0000_0000), and answers
+  the read with SLVERR or DECERR, then an error on the second block of a
+  longer read. It also reads and writes the MSI-X table with 2 and 3 DW
+  requests that the table does not serve. Each header log must hold the
+  request's own header, with DW 3 zero for a 3 DW header.
+- top-lock-cfg-race runs each offset from ``rst``. VF 2 is in CONFIG_UNLOCKED
+  with stream 0 assigned by BIND, and a CfgWr0 of DW 0x48 with byte enables
+  0x3 flips EXT_TAG. The testbench measures the cycles from a call to the
+  first beat on ``s_rx`` and to the APB setup phase, schedules both, and
+  checks the offset reached. Either the write is applied, LOCK ends OK and
+  DEVCTL and snapshot word 1 hold the write, or the write is filtered as
+  locked and VF 2 is in ERROR with cause 1 and DEVCTL unchanged. The model
+  knows no snapshot and cannot choose between the outcomes, so LOCK is
+  written to the design alone and the outcome is judged from the registers.
+- top-stream-frame sends a stream MWr of Length 16 DW to VF 1 in RUN whose
+  frame is 4, 8 or 20 bytes short or 4 or 8 bytes long, with the counter
+  that the sub-stream expects next, followed at once or once the link is
+  idle by a correctly framed write with the same counter. The first must be
+  dropped and logged as malformed in the PF, and the second must reach
+  ``m_mmio``. Each case starts from ``rst``.
 - top-rx-mixed fills the link queue in bursts of completions, posted writes
   and reads of 4 to 256 bytes, clear and on a stream. Only a clear TLP of at
   most 8 DW fits in segment 0 beside a second start, which is a write of up to

@@ -731,6 +731,7 @@ module tb;
   `include "spk_tb_tests_cover.svh"
   `include "spk_tb_tests_cpl.svh"
   `include "spk_tb_tests_cpl_end.svh"
+  `include "spk_tb_tests_corner.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -753,10 +754,12 @@ module tb;
   localparam int GROUP_RX       = 11;
   localparam int GROUP_COVER    = 12;
   localparam int GROUP_SWEEP    = 13;
+  localparam int GROUP_CORNER   = 14;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
     if (cover_test(name)) return GROUP_COVER;
+    if (corner_test(name)) return GROUP_CORNER;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
           "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
@@ -893,6 +896,10 @@ module tb;
       GROUP_COVER:
         fork
           run_test_cover(test_name);
+        join
+      GROUP_CORNER:
+        fork
+          run_test_corner(test_name);
         join
       // The other fence tests, and any name that no group takes
       default:

@@ -21,7 +21,7 @@ TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh 
                 $(TOP_DIR)/spk_tb_tests_keys.svh $(TOP_DIR)/spk_tb_tests_random.svh \
                 $(TOP_DIR)/spk_tb_tests_cover.svh $(TOP_DIR)/spk_tb_tests_random_block.svh \
                 $(TOP_DIR)/spk_tb_tests_cpl.svh $(TOP_DIR)/spk_tb_tests_cpl_end.svh \
-                $(TOP_DIR)/spk_tb_tests_random_logs.svh
+                $(TOP_DIR)/spk_tb_tests_random_logs.svh $(TOP_DIR)/spk_tb_tests_corner.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -221,6 +221,20 @@ TOP_CASES += \
 TOP_CASES += \
     top-cpl-after-end:large:89:60000 \
     top-cpl-after-end-small:small:90:60000
+
+# Header log of MMIO reads ended in error and of table accesses of the wrong
+# size, a configuration write against LOCK of its function at each offset
+# from rst, stream writes framed off their Length, and completions after an
+# error status ended a held read of four beats
+TOP_CASES += \
+    top-aer-mmio-header:large:91:40000 \
+    top-aer-mmio-header-small:small:92:40000 \
+    top-lock-cfg-race:large:93:120000 \
+    top-lock-cfg-race-small:small:94:120000 \
+    top-stream-frame:large:95:160000 \
+    top-stream-frame-small:small:96:160000 \
+    top-cpl-end-held:large:97:60000 \
+    top-cpl-end-held-small:small:98:60000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
