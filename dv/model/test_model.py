@@ -1716,7 +1716,7 @@ def msix_table_and_interrupts():
     wrong = tlps.mem_read(0, bar, 12, 4)
     disp = ep.receive(tlps.pack(wrong))
     assert disp.completion.status == tlps.CPL_CA and ep.cfg.aer[0].pointer == 15
-    assert ep.cfg.aer[0].header[2] == 0xF0000
+    assert ep.cfg.aer[0].header[2] == bar
     disp = ep.receive(tlps.pack(tlps.mem_read(0, bar + 0x1000, 8, 5)))
     assert disp.action == "deliver"
     vf = ep.receive(tlps.pack(tlps.mem_read(0, 0x90010000 + 0xE000, 4, 6)))

@@ -99,14 +99,6 @@ class Aer:
             self.held = True
             self.header = header_log(header)
 
-    def retake(self, old, new):
-        """The header that the last error logged as old is new instead."""
-        old, new = tuple(header_log(old)), tuple(header_log(new))
-        self.firsts = {(held, pointer, new if logged == old else logged)
-                       for held, pointer, logged in self.firsts}
-        if self.header == list(old):
-            self.header = list(new)
-
     def may_log(self, bit, header):
         """An error that the design may log or drop. A bit of None touches only
         PCI_STATUS, and ANY_BIT stands for any error."""

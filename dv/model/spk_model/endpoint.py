@@ -794,11 +794,9 @@ class Endpoint:
     def msix_access(self, tlp, f, offset, posted, result):
         """A table or PBA request that its function's state lets through."""
         table = self.cfg.msix[f]
-        logged = copy.copy(tlp)
-        logged.address = offset
         if not (tlp.length == 1 or (tlp.length == 2 and offset % 8 == 0)):
             result.reason = "msix size"
-            self.log_error(f, aer.COMP_ABORT, tlps.header_bytes(logged), ca_sent=not posted)
+            self.log_error(f, aer.COMP_ABORT, tlps.header_bytes(tlp), ca_sent=not posted)
             if not posted:
                 result.action = "ca"
                 result.completion = tlps.completion(

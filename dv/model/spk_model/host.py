@@ -300,8 +300,6 @@ class Environment:
         if disp is None:
             disp = self.ep.receive(data, tuple(waiting) + tuple(self.waiting),
                                    self.completion_lookup)
-            if disp.reason == "msix size":
-                self.msix_size_header(disp)
         newly = [f for f in range(self.p.func_n) if not before[f] and self.ep.fence[f]]
         disp.ident = ident
         # The release limit holds for a path left idle, on the shortest stream TLP
@@ -386,17 +384,6 @@ class Environment:
         disp.credits = tlps.header_credits(header)
         self.ep.log_error(0, aer.MALF, header)
         return disp
-
-    def msix_size_header(self, disp):
-        """A table access of the wrong size logs the request's own header, where
-        the endpoint logs the BAR0 offset in its address field."""
-        tlp = disp.tlp
-        f = self.ep.cfg.route_address(tlp.address)
-        if f is None:
-            return
-        logged = copy.copy(tlp)
-        logged.address = tlp.address - self.ep.cfg.func_bar(f)
-        self.ep.cfg.aer[f].retake(tlps.header_bytes(logged), logged_header(disp))
 
     def rx_done(self, ident, cycle):
         """Last beat of a TLP accepted. Returns the functions that a write in it
