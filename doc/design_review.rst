@@ -855,3 +855,109 @@ their read found the fault below.
        ``make test-top-cpl-status-edge-small`` (failed before the change),
        ``make test-dma`` (the testbench gives each such completion its
        verdict some cycles after the lookup), ``make formal-tag-retire``.
+
+11 Defects at the ports after release 1.0
+=========================================
+
+Release 1.0 was checked against the interface specification from its ports
+and registers. The faults below were found. Rows 6 to 8 changed the
+microarchitecture, and the specification gives each new rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - ``s_dma_awready`` and ``s_dma_arready`` were high in every cycle of
+       ``rst``, and a burst handshaken then was lost. In the first cycle of
+       ``rst`` or ``link_reset`` the credit returns, ``m_mmio_awvalid``,
+       ``wvalid``, ``arvalid``, ``s_dma_bvalid``, ``rvalid``,
+       ``scrub_req`` and ``irq`` still showed their registers.
+     - high
+     - Every ready, valid and credit-return output that section 11 names is
+       gated by the reset inputs of its unit. During ``link_reset`` an MMIO
+       burst already offered stays until taken and no other starts.
+     - ``make test-top-reset-quiet`` and ``make test-top-reset-ports`` in
+       both builds, ``make test-dma``, ``make test-mmio`` (reset mode),
+       ``make test-rx_stream`` (reset cases), ``make test-cfg_tdi``
+   * - 2
+     - A lock snapshot of a function never locked read the power-up content
+       of its RAM.
+     - medium
+     - A flag per function, cleared by ``rst`` and set by LOCK, gates the
+       read.
+     - ``make test-top-snap-unlocked`` in both builds, ``make test-cfg_tdi``
+   * - 3
+     - After a refused KEY_CTL write, KEY_STATUS read 0x4 for one cycle, so
+       a poll of bit 0 took the refused load for a finished one.
+     - medium
+     - The load counts as in progress until the refusal can be read.
+     - ``make test-top-key-refused`` in both builds
+   * - 4
+     - With ``link_reset`` held past about 64 cycles the GCM never granted
+       the key bank a write gap, so the zeroization stopped until the release
+       and a long hold passed its bound of 4,096 cycles.
+     - high
+     - The grant follows ``rst`` alone, and the sweep starts once at the
+       rising edge of ``link_reset``, with key loads refused for the whole
+       hold.
+     - ``make test-top-zeroize-hold`` in both builds (holds of 70 to 5,000
+       cycles), ``make test-key_store``
+   * - 5
+     - The AER header log of an MMIO read ended by SLVERR or DECERR, and of
+       a table access of the wrong size, held a rebuilt 3 DW header with the
+       BAR0 offset as address.
+     - medium
+     - The received header travels with each posted and non-posted buffer
+       entry to the MMIO master and the MSI-X unit, which log it.
+     - ``make test-top-aer-mmio-header`` in both builds, ``make test-mmio``,
+       ``make test-msix-err``, ``make test-rx_stream``
+   * - 6
+     - A configuration write to a function in the parser or the router's
+       first stage when the quiescence count of its LOCK ended reached the
+       configuration space after the snapshot and was stopped in silence.
+       UNLOCK and STOP had the same window.
+     - high
+     - While LOCK, STOP or UNLOCK waits, the router holds the function's
+       requests before the write filter once the function is quiescent, and
+       quiescence is counted under that hold (specification section 6.2).
+     - ``make test-top-lock-cfg-race`` in both builds, ``make test-cfg_tdi``
+       (sweeps against LOCK and UNLOCK), ``make test-rx_router`` (holds),
+       ``make formal-locked-field``
+   * - 7
+     - A stream TLP whose frame disagreed with its Length advanced the
+       receive counter at its lookup, so the correct TLP that followed
+       failed the stream.
+     - high
+     - The advance waits in a pending stage until the frame ends well
+       formed, with a bypass to the next lookup, and is dropped otherwise.
+     - ``make test-top-stream-frame`` in both builds, ``make test-rx_stream``
+       (frame case), ``make model`` (receive counter model)
+   * - 8
+     - A DMA read of at most four beats was reported released when its last
+       beat entered the R FIFO, so its tag retired while ``s_dma_rready``
+       held its beats and its late completions were logged as unexpected.
+     - medium
+     - The release is reported by the R handshake of the read's last beat.
+     - ``make test-top-cpl-after-end`` and ``make test-top-cpl-end-held`` in
+       both builds, ``make test-dma``, ``make formal-tag-retire``
+   * - 9
+     - A DOE Send with DOE_RSP_LEN 0 cleared Busy without setting Interrupt
+       Status, so a host waiting for the interrupt waited for ever.
+     - medium
+     - Every Send sets Interrupt Status.
+     - ``make test-top-doe-no-response`` in both builds, ``make test-doe``
+   * - 10
+     - The layouts of the key store followed only the key store's own files,
+       so an edit of the S-box or multiplier parts that it instantiates left
+       them counted as up to date.
+     - medium
+     - Each layout follows the files of its elaborated hierarchy.
+     - ``make -n -W rtl/spk_aes_sbox.v build/pnr/<layout>/synth/status``,
+       run for each layout, remakes the synthesis of both key stores and both
+       GCMs and of no unit

@@ -2,8 +2,6 @@
 // spk_tb_tests_corner.svh : error logs, lock races, framing, late completions
 // ============================================================================
 
-localparam logic [15:0] REG_SNAP_SEL = 16'h0200;
-localparam logic [15:0] REG_SNAP_DATA = 16'h0204;
 localparam logic [31:0] DEVCTL_RESET = 32'h2910;
 localparam logic [31:0] DEVCTL_EXT_TAG = 32'h0100;
 
