@@ -90,9 +90,13 @@ endif
 
 # The receive stream engine's eight register files of 128 by 64 bits left
 # 352 to 1,387 violations at their pins in a core filled to a quarter, with
-# halos of 4 to 20 um, and none in a core filled to 15%.
+# halos of 4 to 20 um. With the header arrays of its buffers it left 472 to
+# 828 in cores filled to 12 or 15%, with the halo kept on every side or not,
+# because the placer packed cells against the register files' pins at the
+# common density. A core filled to 10% at a density of 0.45 routes clean.
 ifeq ($(DESIGN_NICKNAME),rx_stream)
-export CORE_UTILIZATION = 15
+export CORE_UTILIZATION = 10
+export PLACE_DENSITY    = 0.45
 endif
 
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
@@ -133,8 +137,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_BLOCK_BC)
 export HOLD_SLACK_MARGIN = 20
 
 # Extraction after routing took 24 ps of BC hold from the repaired paths of
-# the small key store, which left it at -3.7 ps with the common margin.
-ifeq ($(DESIGN_NICKNAME),key_store_small)
+# the small key store, which left it at -3.7 ps with the common margin, and
+# likewise -4.2 ps in the receive GCM.
+ifneq ($(filter key_store_small gcm_rx,$(DESIGN_NICKNAME)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
