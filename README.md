@@ -111,7 +111,7 @@ unless the small build is named.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Unit tests, both builds | every unit test passes | all pass | `make test` |
-| Top-level tests | 91 top-level test targets, both builds and both simulators; all pass except test-top-perf-posted and test-top-cpl-after-end, listed under known issues | all pass | `make test` |
+| Top-level tests | 111 top-level test targets, both builds and both simulators; all pass except test-top-lock-cfg-race in both builds and test-top-random-block-small-1 and -4, listed under known issues, and the receive idle result of test-top-perf-posted | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
 | Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
@@ -133,7 +133,7 @@ unless the small build is named.
 | Locked-field write, last beat to ERROR event | 3 cycles | | `make test-rx_router` |
 | Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 1 cycle | | `make test-dma` |
-| Line and branch coverage, total | 99.4% of lines, 99.4% of branches (failing runs write no coverage) | at least 90% each | `make coverage` |
+| Line and branch coverage, total | 99.4% of lines, 99.4% of branches (failing runs write no coverage), measured on release 1.0 and not yet rerun | at least 90% each | `make coverage` |
 | Cover points of the test plan | 146 of 146 hit, none waived | every point hit | `make coverage` |
 | `make ci` wall time, clean clone, 8 cores | 1,099 s (18.3 minutes) on a machine otherwise idle, with the mutants and proofs beside the tests | 30 minutes | `.ci/run` |
 | Top-level simulator build, large build without coverage | 9 minutes 22 seconds and 3.0 GB at most, on a loaded machine, where the build of the previous release took 24 minutes and 8.2 GB, since each group of tests compiles as a function of its own | | `make build/top/large/Vtb` |
@@ -153,52 +153,31 @@ first path of the layout estimate, which is the path the slack belongs to.
 Synthesis trades spare time for area, so most figures sit just above
 +100 ps.
 
-Every figure of the table was measured on this release's final RTL, after
-the split of spk_tdi, spk_tx_stream, spk_mmio, spk_msix_err, spk_rx_stream
-and spk_gcm into submodules, the reset of the GCM aligner's byte masks, the
-GHASH backlog limit of LANES + 2, the router's configuration request queue
-of four entries, and the last changes: the transmit fence decision from a
-register copy of the queue head, the end of a stream completion's read at
-the tag verdict when its status is an error, the clearing of every stream
-failure on `link_reset`, the logging of AER events of a VF that does not
-exist in the PF, the registered transmit credit limits, and the quiet drop
-of completions of a read that an error status has ended. Each unit that
-these changes touched was synthesized again after its change, and the top
-after the last one. The other units gave exactly the figures of their
-previous runs. Every unit and the top meet the target. spk_dma meets it at
-+103 ps, on the completion lookup's tag input to the table of next lower
-addresses.
-
-spk_top meets the target at +156 ps. Its worst path runs from the write
-pointer of the transmit engine's output FIFO to the register copy of the
-queue head that the fence decision reads (design review section 5, row 16),
-which gave +122 ps before the quiet drop of completions. Before
-that change the latest path had run from the bypass select of the same FIFO
-through the fence decision and the XOR of H into the tag of a discard TLP,
-to `m_tx_data` (+52 ps). After the AER change the top fell to +56 ps on a
-path from the `tx_fc_cpld_limit` port through the credit grant to the
-completion header RAM, which the registered credit limits closed (row 17).
-`make synth-top` took 236 s on a loaded machine and at most 5.5 GB of
-memory.
+Every figure of the table was measured on this release's final RTL. Every
+unit and the top meet the target. spk_msix_err, spk_cfg and spk_key_store
+sit closest to it, at +102 and +103 ps. spk_top's worst path runs from the
+write pointer of the transmit engine's output FIFO to the register copy of
+the queue head that the fence decision reads (design review section 5, row
+16). `make synth-top` took 210 s on a loaded machine.
 
 The figures of each unit and of the top are listed below.
 
 | Design | Slack at 2,083 ps (ps) | Cells | Macros | Worst path | Measured by |
 |---|---|---|---|---|---|
-| spk_gcm | +183 | 726,827 | 46 | GHASH schedule line to the GHASH sum | `make synth-spk_gcm` |
-| spk_key_store | +124 | 58,538 | 92 | key load power register to the wide register | `make synth-spk_key_store` |
-| spk_rx_parser | +132 | 9,455 | 0 | framing active flag to the error header register | `make synth-spk_rx_parser` |
-| spk_rx_router | +275 | 18,913 | 0 | parser header input to the busy function register of the input stage | `make synth-spk_rx_router` |
-| spk_rx_stream | +105 | 85,776 | 40 | skid register valid flag to the open tag of the beat decode | `make synth-spk_rx_stream` |
-| spk_tx_stream | +167 | 110,537 | 26 | stream stage start wait flag to the GCM message IV output | `make synth-spk_tx_stream` |
-| spk_dma | +103 | 92,976 | 16 | completion lookup tag input to the next lower address of a tag | `make synth-spk_dma` |
-| spk_mmio | +194 | 25,002 | 0 | non-posted function input to the read request memory | `make synth-spk_mmio` |
-| spk_cfg | +109 | 15,447 | 1 | write data through the write filter to the write decision, port to port | `make synth-spk_cfg` |
-| spk_tdi | +378 | 10,612 | 0 | stream active flag to the fence register of a function | `make synth-spk_tdi` |
-| spk_apb | +804 | 2,321 | 0 | APB address to the key data register | `make synth-spk_apb` |
-| spk_msix_err | +164 | 93,827 | 12 | AER configuration access input to the AER log | `make synth-spk_msix_err` |
-| spk_doe | +1,075 | 944 | 8 | configuration byte enable to the write mailbox RAM enable | `make synth-spk_doe` |
-| spk_top, large build | +156 | 1,917,825 | 287 | transmit output FIFO write pointer to the register copy of the queue head | `make synth-top` |
+| spk_gcm | +162 | 727,426 | 46 | GHASH schedule line to the GHASH sum | `make synth-spk_gcm` |
+| spk_key_store | +103 | 58,441 | 92 | key load state register to the wide register | `make synth-spk_key_store` |
+| spk_rx_parser | +132 | 9,455 | 0 | receive data input to the malformed flag register | `make synth-spk_rx_parser` |
+| spk_rx_router | +143 | 19,368 | 0 | PF BAR0 input to the header register of the input stage | `make synth-spk_rx_router` |
+| spk_rx_stream | +132 | 111,314 | 42 | start flag input to the open tag of the beat decode | `make synth-spk_rx_stream` |
+| spk_tx_stream | +167 | 110,537 | 26 | output FIFO write pointer to the register copy of the queue head | `make synth-spk_tx_stream` |
+| spk_dma | +109 | 93,540 | 16 | completion lookup tag input to the next lower address of a tag | `make synth-spk_dma` |
+| spk_mmio | +135 | 28,067 | 0 | fence input to the read queue head | `make synth-spk_mmio` |
+| spk_cfg | +103 | 15,731 | 1 | write data through the write filter to the write decision, port to port | `make synth-spk_cfg` |
+| spk_tdi | +354 | 11,156 | 0 | function reset ready input to the error event register | `make synth-spk_tdi` |
+| spk_apb | +629 | 2,339 | 0 | APB address to the key counter register | `make synth-spk_apb` |
+| spk_msix_err | +102 | 100,145 | 12 | NumVFs input to the write pointer of the message queue | `make synth-spk_msix_err` |
+| spk_doe | +1,059 | 912 | 8 | firmware address to the read mailbox RAM address | `make synth-spk_doe` |
+| spk_top, large build | +162 | 1,954,099 | 289 | transmit output FIFO write pointer to the register copy of the queue head | `make synth-top` |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
@@ -226,30 +205,31 @@ glue, 101 cells, is synthesized with every unit and block as a box and
 proved equal to its RTL, and is not laid out. The layout constraints time
 the ports against a virtual copy of the clock that follows the clock tree's
 arrival at the registers, with separate minimum and maximum delays on every
-port. Every layout below was run on this release's final RTL, at two or
-three threads each, several at a time on a shared machine, after which
-`make pnr` found them up to date, ran the gate-level checks and passed. The
+port. Every layout below was run on this release's final RTL, at two to four
+threads each, several at a time on a shared machine, after which `make pnr`
+laid out the units again at the cores that nproc reports, ran the
+gate-level checks and passed. The
 layout time is that of the router's flow alone.
 
 The layouts and their figures are listed below.
 
 | Layout | Cells (repair buffers) | Macros | Area (µm², utilisation) | Routed, DRC | WC setup / hold (ps) | BC setup / hold (ps) | Equivalence | Layout time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| spk_key_store, large build | 128,909 (65,341) | 92 | 46,279 in a 133,708 core (34.6%) | yes, 0 | +34.3 / +54.7 | +505.0 / +4.8 | equal | 347 s | `make pnr-key_store` |
-| spk_gcm, small build, transmit | 675,671 (135,738) | 46 | 80,468 in a 145,777 core (55.2%) | yes, 0 | +190.2 / +11.9 | +612.4 / +4.7 | equal, unit by unit | 2,288 s | `make pnr-gcm` |
-| spk_gcm, small build, receive | 669,582 (127,614) | 46 | 79,717 in a 145,777 core (54.7%) | yes, 0 | +210.4 / +1.2 | +623.2 / +3.2 | equal, unit by unit | 2,023 s | `make pnr-gcm_rx` |
-| spk_key_store, small build | 91,923 (31,048) | 138 | 19,699 in an 80,094 core (24.6%) | yes, 0 | +301.1 / +6.5 | +645.5 / +11.7 | equal | 197 s | `make pnr-key_store_small` |
-| spk_rx_parser, small build | 12,248 (7,045) | 0 | 1,343 in a 2,986 core (45.0%) | yes, 0 | +473.8 / +36.6 | +1,004.9 / +16.8 | equal | 52 s | `make pnr-rx_parser` |
-| spk_rx_router, small build | 24,757 (15,073) | 0 | 2,787 in a 5,810 core (48.0%) | yes, 0 | +449.5 / +26.0 | +811.3 / +18.6 | equal | 66 s | `make pnr-rx_router` |
-| spk_rx_stream, small build | 132,671 (70,940) | 31 | 20,300 in a 88,932 core (22.8%) | yes, 0 | +143.9 / +22.4 | +586.8 / +10.4 | equal | 289 s | `make pnr-rx_stream` |
-| spk_tx_stream, small build | 169,693 (82,940) | 14 | 27,778 in a 79,335 core (35.0%) | yes, 0 | +31.3 / +26.2 | +530.0 / +14.8 | equal | 347 s | `make pnr-tx_stream` |
-| spk_dma, small build | 66,766 (33,606) | 20 | 14,254 in a 44,386 core (32.1%) | yes, 0 | +150.0 / +18.6 | +603.7 / +17.4 | equal | 187 s | `make pnr-dma` |
-| spk_mmio, small build | 42,821 (21,138) | 0 | 5,043 in a 12,567 core (40.1%) | yes, 0 | +307.4 / +36.4 | +729.8 / +16.6 | equal | 114 s | `make pnr-mmio` |
-| spk_cfg, small build | 10,944 (4,727) | 1 | 2,781 in a 9,312 core (29.9%) | yes, 0 | +290.7 / +83.5 | +703.4 / +14.5 | equal | 55 s | `make pnr-cfg` |
-| spk_tdi, small build | 3,607 (1,162) | 0 | 399 in a 1,148 core (34.7%) | yes, 0 | +734.0 / +31.9 | +953.5 / +18.2 | equal | 42 s | `make pnr-tdi` |
-| spk_apb, small build | 3,972 (2,125) | 0 | 451 in a 1,024 core (44.1%) | yes, 0 | +875.7 / +33.6 | +1,021.3 / +16.9 | equal | 42 s | `make pnr-apb` |
-| spk_msix_err, small build | 45,249 (18,231) | 3 | 6,473 in a 19,584 core (33.1%) | yes, 0 | +278.4 / +35.0 | +783.2 / +17.1 | equal | 138 s | `make pnr-msix_err` |
-| spk_doe, small build | 2,199 (1,252) | 8 | 3,134 in a 11,728 core (26.7%) | yes, 0 | +988.9 / +20.5 | +1,231.9 / +11.1 | equal | 42 s | `make pnr-doe` |
+| spk_key_store, large build | 109,975 (48,012) | 92 | 45,269 in a 133,708 core (33.9%) | yes, 0 | +255.3 / +40.8 | +647.5 / +9.3 | equal | 455 s | `make pnr-key_store` |
+| spk_gcm, small build, transmit | 680,693 (140,663) | 46 | 80,891 in a 145,777 core (55.5%) | yes, 0 | +149.5 / +40.3 | +514.6 / +9.6 | equal, unit by unit | 2,847 s | `make pnr-gcm` |
+| spk_gcm, small build, receive | 702,163 (162,039) | 46 | 82,622 in a 145,777 core (56.7%) | yes, 0 | +111.6 / +29.8 | +514.2 / +6.8 | equal, unit by unit | 875 s | `make pnr-gcm_rx` |
+| spk_key_store, small build | 104,364 (43,751) | 138 | 20,775 in a 80,094 core (25.9%) | yes, 0 | +156.7 / +57.4 | +562.7 / +4.2 | equal | 231 s | `make pnr-key_store_small` |
+| spk_rx_parser, small build | 12,248 (7,045) | 0 | 1,343 in a 2,986 core (45.0%) | yes, 0 | +473.8 / +36.6 | +1,004.9 / +16.8 | equal | 34 s | `make pnr-rx_parser` |
+| spk_rx_router, small build | 23,953 (14,223) | 0 | 2,763 in a 5,843 core (47.3%) | yes, 0 | +173.1 / +32.4 | +667.9 / +19.2 | equal | 48 s | `make pnr-rx_router` |
+| spk_rx_stream, small build | 171,162 (86,343) | 31 | 25,139 in a 166,506 core (15.1%) | yes, 0 | +157.8 / +27.2 | +615.6 / +6.2 | equal | 253 s | `make pnr-rx_stream` |
+| spk_tx_stream, small build | 169,693 (82,940) | 14 | 27,778 in a 79,335 core (35.0%) | yes, 0 | +31.3 / +26.2 | +530.0 / +14.8 | equal | 180 s | `make pnr-tx_stream` |
+| spk_dma, small build | 68,590 (35,089) | 20 | 14,547 in a 44,409 core (32.8%) | yes, 0 | +77.1 / +24.9 | +564.1 / +13.3 | equal | 142 s | `make pnr-dma` |
+| spk_mmio, small build | 50,840 (25,649) | 0 | 5,967 in a 14,651 core (40.7%) | yes, 0 | +316.4 / +29.2 | +716.4 / +17.6 | equal | 94 s | `make pnr-mmio` |
+| spk_cfg, small build | 11,280 (4,960) | 1 | 2,803 in a 9,359 core (30.0%) | yes, 0 | +266.8 / +83.5 | +708.9 / +14.6 | equal | 41 s | `make pnr-cfg` |
+| spk_tdi, small build | 3,680 (1,097) | 0 | 406 in a 1,215 core (33.4%) | yes, 0 | +795.0 / +41.9 | +979.7 / +17.6 | equal | 33 s | `make pnr-tdi` |
+| spk_apb, small build | 4,503 (2,658) | 0 | 487 in a 1,024 core (47.6%) | yes, 0 | +759.4 / +31.7 | +961.2 / +18.6 | equal | 32 s | `make pnr-apb` |
+| spk_msix_err, small build | 45,890 (16,961) | 3 | 6,654 in a 20,346 core (32.7%) | yes, 0 | +412.9 / +30.1 | +795.4 / +18.1 | equal | 127 s | `make pnr-msix_err` |
+| spk_doe, small build | 2,148 (1,191) | 8 | 3,132 in a 11,728 core (26.7%) | yes, 0 | +667.4 / +32.6 | +1,116.7 / +15.5 | equal | 30 s | `make pnr-doe` |
 
 The gate-level checks run the netlists that were laid out, joined by the
 glue netlist of the small top, in the event simulator from unknown register
@@ -285,14 +265,22 @@ continuous integration.
 
 Failing tests:
 
-- test-top-perf-posted: `s_rx` shows 85.49% idle beats with 256-byte
-  posted writes, against 5%, as the missed target below explains. `m_tx`
-  shows 0.00%.
-- test-top-cpl-after-end (large build): once an error status has ended a
-  read, a later completion for it that arrives while `s_dma_rready` holds
-  the read's SLVERR beats is logged as an unexpected completion (79 of
-  13,647 checks fail), where section 8.2 drops it without logging until
-  the tag retires. The small build's form of the test passes.
+- top-perf-posted-rx-idle, a result of test-top-perf-posted: `s_rx` shows
+  85.49% idle beats with 256-byte posted writes, against 5%, as the missed
+  target below explains. The other results of that run, the transmit figure
+  (0.00% idle on `m_tx`) among them, fail continuous integration when they
+  fail.
+- test-top-lock-cfg-race, both builds: the reference model does not time the
+  request hold of specification section 6.2, so it expects a configuration
+  write that races LOCK to be completed in the clear before LOCK, where the
+  design may hold it and complete it after LOCK on the function's stream.
+- test-top-random-block-small-1 and -4: an MMIO read held by the same hold
+  is decided under the state that LOCK leaves (UR), where the model expects
+  it to reach AXI (CA after SLVERR). These seeds passed before the hold was
+  added, and the model must learn the hold to close them.
+
+The known-failure list names result lines, not targets. Its entry for the
+small random block test excuses that result name in all four of its seeds.
 
 Missed targets:
 
@@ -445,6 +433,12 @@ Weaknesses found by tests, probes or reading the design:
   does not exist as no known function, and the error unit logs every AER
   error of such a VF in the PF. The five seeds (7509, 7605, 7215, 7309 and
   7315) pass (section 9 of [doc/extra_seeds.rst](doc/extra_seeds.rst)).
+- A request of a function that arrives between the end of the quiescence
+  count of its LOCK, STOP or UNLOCK and the end of the command is held in
+  the router, and the TLPs received behind it wait with it, for about six
+  cycles. The stall target is measured with no traffic to that function.
+- During `link_reset`, R beats of a read whose data had all arrived and
+  verified may leave with OKAY and data rather than SLVERR.
 - The reference model accepts a DMA request of a function either taken or
   refused while a fence that a received TLP raises is still on its way, and
   for a fence from a stream failure that window is not bounded by the
