@@ -4,7 +4,10 @@
 # ============================================================================
 # Lines are drawn with shuf. Each drawn line gets the first operator of the
 # fixed list, rotated by a second shuf draw, that applies to it. Rows are only
-# ever added: lines already in the table are not drawn again.
+# ever added: lines already in the table are not drawn again. A draw fills the
+# table up to the count given, half of it in control logic, and takes only
+# lines whose text is unique in their file, because the runner follows a line
+# that edits above it have moved only by its text.
 import csv
 import os
 import re
@@ -65,7 +68,11 @@ def candidates(files, taken):
     pool = {"control": [], "data": []}
     for path in files:
         in_comment = False
-        for number, text in enumerate(open(path), 1):
+        lines = open(path).read().split("\n")
+        counts = {}
+        for text in lines:
+            counts[text.strip()] = counts.get(text.strip(), 0) + 1
+        for number, text in enumerate(lines, 1):
             code = text.split("//")[0]
             if "/*" in code:
                 in_comment = True
@@ -77,7 +84,7 @@ def candidates(files, taken):
             if not stripped or stripped.startswith(("`", "module", "input", "output", "parameter",
                                                     "localparam", "wire", "reg", "integer", "genvar")):
                 continue
-            if (path, number) in taken:
+            if (path, number) in taken or counts[text.strip()] > 1:
                 continue
             if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                 continue
@@ -118,7 +125,10 @@ def main():
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = candidates(files, taken)
-    drawn = shuf(pool["control"], count // 2, seed + "-c") + shuf(pool["data"], count - count // 2, seed + "-d")
+    control = sum(1 for row in rows if row["class"] == "control")
+    want_control = max(0, count // 2 - control)
+    want_data = max(0, count - len(rows) - want_control)
+    drawn = shuf(pool["control"], want_control, seed + "-c") + shuf(pool["data"], want_data, seed + "-d")
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     rotation = shuf([str(i) for i in range(len(OPERATORS))], len(OPERATORS), seed + "-o")
     for index, item in enumerate(drawn):
