@@ -147,7 +147,7 @@ task automatic race_round(input int offset);
   wait_idle(4000);
   apb_read(REG_IF_STATUS + 16'd8, if_status);
   race_snap_word(2, 1, snap);
-  void'(py("cfg_rd_free 2 0x48"));
+  host("cfg_rd_free 2 0x48");
   wait_idle(4000);
   void'($sscanf(py("last_cpl_data"), "%h", devctl));
 
