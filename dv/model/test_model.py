@@ -1530,6 +1530,32 @@ def quiescence_of_transmit_and_msix():
 
 
 @case
+def write_responses_lost_at_link_reset():
+    from spk_model import bridge
+    env = Environment(Params("large"), 23)
+    bridge.env = env
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    env.submit(env.mem_write(0, 0x100, bytes(8)))
+    env.mmio_slverr = 2
+    beat = ["%016x" % 0, "ff"]
+    assert bridge._mmio_w(["0", "256", "0", "3", "1", "0"] + beat) == "slverr"
+    record = env.ep.cfg.aer[0]
+    assert record.status == 1 << aer.COMP_ABORT
+
+    # its B is still owed when link_reset comes, so its log is free
+    env.now = 100
+    bridge._link_reset([])
+    assert record.status == 0 and record.maybe == 1 << aer.COMP_ABORT
+
+    # a write started before link_reset ends after it, and its error is not logged
+    env.now = 105
+    record.maybe = 0
+    assert bridge._mmio_w(["0", "512", "0", "3", "1", "100"] + beat) == "slverr"
+    assert record.status == 0 and env.failed == 0
+
+
+@case
 def read_ended_by_a_fence_before_its_mrd():
     # STOP ends the read on AXI, its MRd drains later, and the tag retires
     # when the dropped completion's bytes arrive

@@ -85,11 +85,16 @@ def _mmio_w(args):
     func, addr, length, size, burst, first = (_int(a) for a in args[:6])
     words = args[6:]
     beats = [(int(words[i], 16), int(words[i + 1], 16)) for i in range(0, len(words), 2)]
-    env.mmio_write(func, addr, length, size, burst, beats, first)
+    started = env.mmio_write(func, addr, length, size, burst, beats, first)
     if env.mmio_slverr and func < env.p.func_n:
         env.mmio_slverr -= 1
-        env.ep.log_error(func, aer.COMP_ABORT)
+        # The response of a write started before link_reset is discarded
+        logged = started is not False
+        if logged:
+            env.ep.log_error(func, aer.COMP_ABORT)
+        env.mmio_responses.append((func if env.ep.cfg.exists(func) else 0, logged))
         return "slverr"
+    env.mmio_responses.append((func, False))
     return "ok"
 
 
@@ -265,6 +270,7 @@ def _link_reset(args):
     env.tx_keys_reset()
     env.link_reset_cut()
     aer.link_reset_settle(env)
+    env.mmio_responses_lost()
     env.ep.link_reset()
     for s in range(env.p.stream_n):
         env.stream_cleared(s)

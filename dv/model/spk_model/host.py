@@ -69,6 +69,7 @@ class Environment:
         self.latency_size = {}
         self.fenced_ever = set()
         self.mmio_slverr = 0
+        self.mmio_responses = []
         self.discards_of = {}
         self.aborts_of = {}
         self.cmd_fenced = []
@@ -828,10 +829,11 @@ class Environment:
     # Accelerator MMIO target
     # ------------------------------------------------------------------------
     def mmio_write(self, func, addr, length, size, burst, beats, first_cycle):
-        """beats: list of (data int, strobe int) as they left the block."""
+        """beats: list of (data int, strobe int) as they left the block. Returns
+        False for a write started before a reset, whose response is discarded."""
         if not self.mmio_writes and self.tolerated():
             self.note("MMIO write after a reset at %#x" % addr)
-            return
+            return False
         if not self.check(self.mmio_writes, "unexpected MMIO write at %#x function %d"
                           % (addr, func)):
             return
@@ -876,9 +878,20 @@ class Environment:
                     self.acc_mem[(func, word + lane)] = (data >> (8 * lane)) & 0xFF
         self.mmio_w_seen += 1
         self.release_latency(exp["ident"], first_cycle, "MMIO write")
+        return True
 
     def mmio_b(self):
         self.mmio_b_done += 1
+        if self.mmio_responses:
+            self.mmio_responses.pop(0)
+
+    def mmio_responses_lost(self):
+        """link_reset discards the responses of MMIO writes still on AXI, so an
+        error response that the model logged may never be logged."""
+        for index, (f, logged) in enumerate(self.mmio_responses):
+            if logged:
+                self.ep.cfg.aer[f].unlog(aer.COMP_ABORT)
+            self.mmio_responses[index] = (f, False)
 
     def acc_byte(self, func, addr):
         if (func, addr) not in self.acc_mem:
@@ -1718,6 +1731,7 @@ class Environment:
         if full:
             self.posted_delivered = 0
             self.mmio_b_done = 0
+            self.mmio_responses.clear()
         else:
             self.posted_delivered = self.mmio_b_done
         for record in self.dma_order.get("w", []):
