@@ -1529,6 +1529,273 @@ def quiescence_of_transmit_and_msix():
     assert env.failed >= 1
 
 
+# ----------------------------------------------------------------------------
+# Requests held across LOCK, STOP and UNLOCK
+# ----------------------------------------------------------------------------
+def racing_pf(build="large"):
+    """The PF with BAR0, memory and bus master enabled, and assigned to stream
+    1, whose keys are loaded in both directions. Commands go through the bridge."""
+    from spk_model import bridge
+    env = Environment(Params(build), 19)
+    bridge.env = env
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6)):
+        env.ep.config_write(0, off, be, val, 2)
+    for direction in (RX, TX):
+        for sub in range(3):
+            env.make_key(direction, 1, sub, 0, 0x40)
+            env.key_loaded(direction, 1, sub, 0)
+    bridge._cmd(["8", "0", "1", "0"])
+    bridge._cmd(["1", "0", "1", "0"])
+    return env, bridge
+
+
+def running_pf():
+    env, bridge = racing_pf()
+    bridge._cmd(["2", "0", "0", "0"])
+    bridge._cmd_done([])
+    bridge._cmd(["3", "0", "0", "0"])
+    return env, bridge
+
+
+def leaving(env, tlp, stream=None):
+    """Wire bytes of a TLP at m_tx, sealed with the next counter of its
+    sub-stream when it leaves on a stream."""
+    if stream is None:
+        return tlps.pack(tlp)
+    sub = tlps.sub_stream(tlp)
+    key_set = env.ep.tx_set[stream]
+    gen = env.tx_gens[(stream, sub, key_set)][-1]
+    payload = bytes(tlp.data) if tlp.has_data() else b""
+    return wire.seal(gen["key"], stream, sub, key_set, gen["next"], tlps.header_bytes(tlp),
+                     payload)
+
+
+def racing_write(env, bridge, offset, be, value, op="2"):
+    """A configuration write of the PF sent while its command waits."""
+    env.now = 10
+    assert bridge._cmd([op, "0", "0", "0"]) == "0"
+    env.now = 12
+    ident, _ = env.submit(env.cfg_write(0, offset, be, value))
+    env.rx_done(ident, 14)
+    return env.sent[ident]["disp"]
+
+
+def devctl(env):
+    return env.ep.cfg.read(0, 0x48, env.ep.if_info(0))[0] & 0x7FFF
+
+
+@case
+def config_write_decided_before_lock():
+    env, bridge = racing_pf()
+    disp = racing_write(env, bridge, 0x48, 0x3, 0x2810)
+    assert disp.reason == "allow" and devctl(env) == 0x2810
+    env.now = 30
+    assert bridge._cmd_done([]) == "0"
+    env.tx_tlp(leaving(env, disp.completion), 40)
+    assert env.failed == 0 and env.ep.state[0] == 1 and devctl(env) == 0x2810
+    assert not env.pending and not env.idle()
+
+
+@case
+def config_write_held_by_lock():
+    # The write's completion on the stream shows that it was held and so
+    # filtered as locked, which sends the PF to ERROR and changes nothing
+    env, bridge = racing_pf()
+    disp = racing_write(env, bridge, 0x48, 0x3, 0x2810)
+    env.now = 30
+    assert bridge._cmd_done([]) == "0" and env.ep.state[0] == 1
+    env.tx_tlp(leaving(env, disp.completion, 1), 40)
+    assert env.failed == 0 and env.ep.state[0] == 3 and env.ep.cause[0] == 1
+    assert env.ep.fence[0] and env.ep.bound[0] and devctl(env) == 0x2910
+    assert not env.pending and not env.idle()
+    assert [e for e in env.ep.events if e[0] == "error"] == [("error", 0, 1)]
+
+
+@case
+def held_write_seen_before_the_command_end():
+    # The design ended LOCK before the testbench saw busy fall
+    env, bridge = racing_pf()
+    disp = racing_write(env, bridge, 0x48, 0x3, 0x2810)
+    env.now = 25
+    env.tx_tlp(leaving(env, disp.completion, 1), 25)
+    assert env.failed == 0 and env.ep.wait_cmd is None and env.ep.lockgen[0] == 1
+    assert env.ep.state[0] == 3 and 0 not in env.waiting
+    env.now = 30
+    assert bridge._cmd_done([]) == "0" and env.ep.state[0] == 3 and env.failed == 0
+
+
+@case
+def held_request_changed_since_is_an_error():
+    # The model cannot take back a decision whose fields changed again since
+    env, bridge = racing_pf()
+    disp = racing_write(env, bridge, 0x48, 0x3, 0x2810)
+    env.ep.cfg.funcs[0].devctl = 0x2830
+    quiet(lambda: env.tx_tlp(leaving(env, disp.completion, 1), 25))
+    assert env.failed >= 1
+
+
+@case
+def config_read_held_by_lock():
+    # Held, the read sees the locked state and leaves on the stream
+    env, bridge = racing_pf()
+    bridge._cmd(["2", "0", "0", "0"])
+    ident, _ = env.submit(env.cfg_read(0, 0x94))
+    disp = env.sent[ident]["disp"]
+    held = env.sent[ident]["race"]["held"]
+    assert int.from_bytes(bytes(disp.completion.data), "little") == 0
+    assert int.from_bytes(bytes(held.completion.data), "little") == 1 | 1 << 2 | 1 << 8
+    env.tx_tlp(leaving(env, held.completion, 1), 30)
+    assert env.failed == 0 and env.ep.state[0] == 1 and not env.pending
+    assert bridge._cmd_done(["0"]) == "0" and env.failed == 0
+
+
+@case
+def requests_outside_the_window_do_not_race():
+    env, bridge = racing_pf()
+    early, _ = env.submit(env.mem_read(0, 0x100, 8))
+    bridge._cmd(["2", "0", "0", "0"])
+    # a posted write is refused alike under both states
+    posted, _ = env.submit(env.mem_write(0, 0x100, bytes(8)))
+    bridge._cmd_done([])
+    late, _ = env.submit(env.cfg_read(0, 0x48))
+    assert not any("race" in env.sent[i] for i in (early, posted, late))
+    assert env.sent[early]["disp"].action == "deliver"
+    assert env.sent[late]["disp"].completion_stream == 1
+
+
+@case
+def read_refused_by_lock_either_way():
+    # Both reads get UR, clear while LOCK waits and on the stream once held.
+    # The second one held settles nothing of the first.
+    env, bridge = racing_pf()
+    bridge._cmd(["2", "0", "0", "0"])
+    first, _ = env.submit(env.mem_read(0, 0x100, 8))
+    second, _ = env.submit(env.mem_read(0, 0x200, 8))
+    ur = [env.sent[i]["disp"].completion for i in (first, second)]
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNSUP
+    env.now = 30
+    env.tx_tlp(leaving(env, ur[1], 1), 30)
+    assert env.failed == 0 and env.ep.wait_cmd is None
+    assert env.sent[first]["race"]["phase"] is None
+    env.tx_tlp(leaving(env, ur[0]), 31)
+    assert env.failed == 0 and env.sent[first]["race"]["phase"] == "waiting"
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNSUP
+    assert bridge._cmd_done([]) == "0" and not env.pending
+
+
+@case
+def first_request_held_holds_the_next():
+    env, bridge = racing_pf()
+    bridge._cmd(["2", "0", "0", "0"])
+    first, _ = env.submit(env.mem_read(0, 0x100, 8))
+    second, _ = env.submit(env.mem_read(0, 0x200, 8))
+    ur = [env.sent[i]["disp"].completion for i in (first, second)]
+    env.tx_tlp(leaving(env, ur[0], 1), 30)
+    assert env.sent[second]["race"]["phase"] == "held"
+    quiet(lambda: env.tx_tlp(leaving(env, ur[1]), 31))
+    assert env.failed == 1
+    assert env.pending == {}
+
+
+def stop_with_clear_read():
+    env, bridge = running_pf()
+    env.now = 10
+    assert bridge._cmd(["4", "0", "0", "0"]) == "0"
+    ident, _ = env.submit(env.mem_read(0, 0x100, 8))
+    env.rx_done(ident, 12)
+    disp = env.sent[ident]["disp"]
+    assert disp.action == "ur" and disp.completion_stream == 1
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNSUP and env.mmio_reads[0]["optional"]
+    env.now = 30
+    assert bridge._cmd_done([]) == "0" and env.ep.state[0] == 0
+    return env, disp
+
+
+@case
+def read_held_by_stop_reaches_axi():
+    # STOP leaves the PF unlocked, so a held clear read is delivered. The UR
+    # that the fence would have given, and its log, never happened.
+    env, disp = stop_with_clear_read()
+    env.now = 40
+    env.mmio_read(0, 0x100, 0, 3, 1, 40)
+    entry = env.pending[disp.tlp.tag]
+    assert env.failed == 0 and entry["kind"] == "mmio_read" and not env.mmio_reads
+    assert env.ep.cfg.aer[0].status == 0 and not env.ep.cfg.funcs[0].devsta_err
+    req, block = entry["tlp"], entry["disp"].read_blocks[0]
+    cpl = tlps.completion(env.ep.cfg.rid(0), req.requester_id, req.tag, tlps.CPL_SC,
+                          block["byte_count"], block["lower"], block["data"])
+    env.tx_tlp(leaving(env, cpl), 50)
+    assert env.failed == 0 and not env.pending and not env.idle()
+
+
+@case
+def read_refused_by_stop_keeps_its_log():
+    env, disp = stop_with_clear_read()
+    env.tx_tlp(leaving(env, disp.completion, 1), 40)
+    assert env.failed == 0 and not env.mmio_reads and not env.pending
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNSUP
+
+
+@case
+def message_of_a_held_write_may_come():
+    # Refused under both states, but only unfenced after STOP does it report
+    env, bridge = racing_pf()
+    env.ep.config_write(0, 0x48, 0x3, 0x2910 | aer.NFERE | aer.URRE, 2)
+    bridge._cmd(["2", "0", "0", "0"])
+    bridge._cmd_done([])
+    bridge._cmd(["3", "0", "0", "0"])
+    bridge._cmd(["4", "0", "0", "0"])
+    ident, _ = env.submit(env.mem_write(0, 0x100, bytes(8), 1))
+    assert "race" not in env.sent[ident] and env.ep.cfg.aer[0].status == 1 << aer.UNSUP
+    assert [m["optional"] for m in env.ep.messages] == [True]
+    bridge._cmd_done([])
+    assert not env.idle()
+
+
+@case
+def write_held_by_stop_is_passed():
+    # A later write reaches AXI first, so the held write never came
+    env, bridge = running_pf()
+    bridge._cmd(["4", "0", "0", "0"])
+    env.submit(env.mem_write(0, 0x100, bytes(8)))
+    bridge._cmd_done([])
+    env.submit(env.mem_write(0, 0x300, bytes(range(8))))
+    assert len(env.mmio_writes) == 2 and env.mmio_writes[0]["optional"]
+    env.mmio_write(0, 0x300, 0, 3, 1, [(int.from_bytes(bytes(range(8)), "little"), 0xFF)], 40)
+    assert env.failed == 0 and not env.mmio_writes
+    assert env.ep.cfg.aer[0].status == 1 << aer.UNSUP
+
+
+@case
+def write_held_by_stop_is_delivered():
+    env, bridge = running_pf()
+    bridge._cmd(["4", "0", "0", "0"])
+    env.submit(env.mem_write(0, 0x100, bytes(range(8))))
+    bridge._cmd_done([])
+    env.mmio_write(0, 0x100, 0, 3, 1, [(int.from_bytes(bytes(range(8)), "little"), 0xFF)], 40)
+    assert env.failed == 0 and not env.mmio_writes and env.ep.cfg.aer[0].status == 0
+
+
+@case
+def status_shows_a_held_write():
+    # Bus Master cleared while STOP waits: filtered as locked it sends the PF
+    # to ERROR and STOP ends with BAD_STATE, held it is applied after STOP
+    for status in (1, 0):
+        env, bridge = running_pf()
+        disp = racing_write(env, bridge, 0x04, 0x3, 0x2, op="4")
+        assert disp.reason == "error" and env.ep.state[0] == 3
+        env.now = 30
+        assert bridge._cmd_done([str(status)]) == str(status)
+        assert env.failed == 0
+        if status:
+            assert env.ep.state[0] == 3 and env.ep.cause[0] == 1
+            assert env.ep.cfg.funcs[0].command == 6
+        else:
+            assert env.ep.state[0] == 0 and not env.ep.fence[0] and not env.ep.bound[0]
+            assert env.ep.cfg.funcs[0].command == 2
+            assert env.pending[disp.tlp.tag]["stream"] is None
+
+
 @case
 def write_responses_lost_at_link_reset():
     from spk_model import bridge

@@ -158,6 +158,7 @@ def _cmd(args):
     if env.ep.wait_cmd is not None:
         env.waiting.add(f)
         env.wait_started(f)
+        env.race_open(op, f)
     env.ep.msix_service()
     # The fence is up when the command ends, and cmd_end starts its 8 cycles
     env.cmd_fenced = []
@@ -182,16 +183,10 @@ def _cmd(args):
 
 
 def _cmd_done(args):
-    """CMD_STATUS busy has fallen: a waiting command takes effect. Returns the
-    status that the command must end with."""
-    wait = env.ep.wait_cmd
-    status = env.ep.finish_wait()
-    if status is not None:
-        env.cmd_status = status
-        env.waiting.discard(wait[1])
-        env.wait_ended(wait[0], wait[1], status)
-        env.ep.msix_service()
-    return "%d" % getattr(env, "cmd_status", 0)
+    """CMD_STATUS busy has fallen, with the status it shows when one is given:
+    a waiting command takes effect. Returns the status that the command must
+    end with."""
+    return "%d" % env.command_done(_int(args[0]) if args else None)
 
 
 def _cmd_end(args):

@@ -512,9 +512,11 @@ class Endpoint:
     # ------------------------------------------------------------------------
     # Receive disposition
     # ------------------------------------------------------------------------
-    def receive(self, wire_bytes, waiting=(), lookup=None):
+    def receive(self, wire_bytes, waiting=(), lookup=None, replay=None):
         """Disposition of one received TLP. lookup is the router's tag lookup of
-        a completion, which reports its routing errors ahead of the stream checks."""
+        a completion, which reports its routing errors ahead of the stream checks.
+        replay is an earlier disposition of the same TLP, whose stream checks
+        stand, so that the TLP is routed again without moving a counter."""
         data = bytes(wire_bytes)
         prefix = wire.parse_prefix(data)
         if prefix is None and data[0] >> 5 == 4:
@@ -527,7 +529,7 @@ class Endpoint:
         else:
             header, text = data[:4 * wire.header_dw(data)], data[4 * wire.header_dw(data):]
         if tlps.other_class(header):
-            return self.receive_other(data, header, text, prefix)
+            return self.receive_other(data, header, text, prefix, replay)
 
         # A reserved completion status is unpacked as UR, which is how it is handled
         raw_status = None
@@ -565,7 +567,9 @@ class Endpoint:
 
         # stream checks
         if prefix is not None:
-            if not self.stream_checks(data, prefix, result):
+            if replay is not None:
+                result.plaintext = replay.plaintext
+            elif not self.stream_checks(data, prefix, result):
                 return result
             tlp = tlps.unpack(header, result.plaintext)
             result.tlp = tlp
@@ -632,7 +636,7 @@ class Endpoint:
         result.plaintext = plain
         return True
 
-    def receive_other(self, data, header, text, prefix):
+    def receive_other(self, data, header, text, prefix, replay=None):
         """Messages, I/O, locked and atomic requests, and CplLk. They take no
         routing by interface state, and the router reports them at once."""
         cls = tlps.other_class(header)
@@ -662,7 +666,9 @@ class Endpoint:
             self.log_error(target, aer.UNSUP, header)
 
         if prefix is not None:
-            if not self.stream_checks(data, prefix, result, header, target):
+            if replay is not None:
+                result.plaintext = replay.plaintext
+            elif not self.stream_checks(data, prefix, result, header, target):
                 return result
             if prefix["discard"]:
                 self.discard_count += 1

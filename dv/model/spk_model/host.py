@@ -6,7 +6,7 @@ import os
 import random
 import sys
 
-from . import aer, tlps, wire
+from . import aer, hold, tlps, wire
 from .endpoint import RX, TX, Disposition, Endpoint, first_byte_lower, logged_header
 
 HOST_RID = 0x0000
@@ -85,6 +85,9 @@ class Environment:
         self.wait_work = None
         self.reset_write = {}
         self.state_before_fence = {}
+        self.races = []
+        self.race = None
+        self.cmd_status = 0
 
     # ------------------------------------------------------------------------
     # Checking
@@ -295,6 +298,8 @@ class Environment:
         """Record one TLP sent to the block and its expected outcome."""
         ident = self.next_id
         self.next_id += 1
+        race = self.race if self.race is not None and self.race.open() else None
+        snapshot = race.snapshot() if race is not None else None
         before = list(self.ep.fence)
         states_before = list(self.ep.state)
         disp = self.frame_malformed(data)
@@ -305,8 +310,9 @@ class Environment:
         disp.ident = ident
         # The release limit holds for a path left idle, on the shortest stream TLP
         # The sweep of every payload size waits for an idle path before each TLP
+        # A request held until a command ends holds every TLP behind it as well
         timed = self.release_all or (
-            self.in_link == 0 and not self.mmio_writes and not self.mmio_reads
+            self.in_link == 0 and not self.mmio_writes and not self.mmio_reads and race is None
             and (disp.prefix is None or disp.tlp is None or len(bytes(disp.tlp.data)) <= 4))
         self.in_link += 1
         by_write = []
@@ -333,15 +339,32 @@ class Environment:
             self.fence_cycle[f] = 1 << 62
             self.state_before_fence[f] = states_before[f]
         tlp = disp.tlp
+        self.expect(disp, ident)
+        self.note("send %d %s -> %s %s" % (ident, tlps.kind(tlp) if tlp else "bad",
+                                           disp.action, disp.reason))
+        if race is not None:
+            race.offer(ident, data, disp, snapshot, tuple(waiting) + tuple(self.waiting))
+        if disp.credits is not None:
+            credits = disp.credits
+        else:
+            credits = tlps.credits(tlp) if tlp else {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
+        if disp.prefix is None and data[0] >> 5 == 4:
+            credits = {"ph": 1, "pd": 0, "nph": 0, "npd": 0}
+        return ident, credits
+
+    def expect(self, disp, ident, transfers=True):
+        """What the block owes for one disposition: its AXI transfers, unless
+        they wait in line already, and its completion."""
+        tlp = disp.tlp
         if disp.action == "deliver" and tlps.kind(tlp) == "mwr":
             self.posted_delivered += 1
-            for addr, beats in disp.axi_writes:
+            for addr, beats in disp.axi_writes if transfers else ():
                 self.mmio_writes.append({"func": disp.func, "addr": addr, "beats": beats,
                                          "ident": ident})
         elif disp.action == "deliver":
             self.pending[tlp.tag] = {"kind": "mmio_read", "disp": disp, "blocks": [],
                                      "func": disp.func, "tlp": tlp}
-            for index, (addr, beats) in enumerate(disp.axi_reads):
+            for index, (addr, beats) in enumerate(disp.axi_reads if transfers else ()):
                 self.mmio_reads.append({"func": disp.func, "addr": addr, "beats": beats,
                                         "ident": ident, "tag": tlp.tag, "index": index,
                                         "after_writes": self.posted_delivered})
@@ -351,15 +374,6 @@ class Environment:
                                      "stream": disp.completion_stream}
         elif disp.action == "cpl":
             self.completion_arrived(disp)
-        self.note("send %d %s -> %s %s" % (ident, tlps.kind(tlp) if tlp else "bad",
-                                           disp.action, disp.reason))
-        if disp.credits is not None:
-            credits = disp.credits
-        else:
-            credits = tlps.credits(tlp) if tlp else {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
-        if disp.prefix is None and data[0] >> 5 == 4:
-            credits = {"ph": 1, "pd": 0, "nph": 0, "npd": 0}
-        return ident, credits
 
     def frame_malformed(self, data):
         """A TLP whose Length disagrees with its frame is dropped by the parser
@@ -475,6 +489,62 @@ class Environment:
                      if entry[0]["func"] == f],
             "owed": self.quiesce_owed(f),
         }
+
+    def race_open(self, op, f):
+        self.race = hold.Race(self, op, f)
+        self.races = [race for race in self.races if race.unresolved()] + [self.race]
+
+    def command_done(self, status=None):
+        """CMD_STATUS busy has fallen, with status when the testbench gives it.
+        A waiting command takes effect. Returns the status it must end with."""
+        race = self.race if self.race is not None and self.race.open() else None
+        if race is not None:
+            if status is not None:
+                race.status_seen(status)
+            race.ended = True
+        wait = self.ep.wait_cmd
+        ended = self.ep.finish_wait()
+        if wait is not None:
+            self.command_ended(wait[0], wait[1], ended)
+        return self.cmd_status
+
+    def command_ended(self, op, f, status):
+        if status is None:
+            return
+        self.cmd_status = status
+        self.waiting.discard(f)
+        self.wait_ended(op, f, status)
+        self.ep.msix_service()
+
+    def decide_again(self, record):
+        """A request that was held, decided under the state the command left."""
+        ident = record["ident"]
+        fenced = list(self.ep.fence)
+        states = list(self.ep.state)
+        mark = len(self.ep.events)
+        disp = self.ep.receive(record["data"], tuple(self.waiting), replay=record["arrival"])
+        disp.ident = ident
+        sent = self.sent[ident]
+        sent["disp"] = disp
+        sent["events"] = (self.ep.events, mark, len(self.ep.events))
+        sent["errors"] = {f: states[f] for f in range(self.p.func_n)
+                          if states[f] != 3 and self.ep.state[f] == 3}
+        for f in range(self.p.func_n):
+            if not fenced[f] and self.ep.fence[f]:
+                self.function_fenced(f)
+                self.fence_cycle[f] = 1 << 62
+        placeholders = record["placeholders"]
+        if record.get("answered") and disp.action != "deliver":
+            disp.completion = None
+        self.expect(disp, ident, transfers=not placeholders)
+        for placeholder in placeholders:
+            placeholder.pop("race", None)
+            if disp.action == "deliver":
+                placeholder.pop("optional", None)
+            else:
+                for queue in (self.mmio_writes, self.mmio_reads):
+                    queue[:] = [entry for entry in queue if entry is not placeholder]
+        self.note("request %d held, then %s %s" % (ident, disp.action, disp.reason))
 
     def wait_ended(self, op, f, status):
         """The command's wait has ended with status."""
@@ -733,6 +803,14 @@ class Environment:
 
     def tx_completion(self, tlp, protection):
         entry = self.pending.get(tlp.tag)
+        record = entry.get("race") if entry is not None else None
+        if record is not None and record["phase"] is None:
+            def fits(expect, mask, stream):
+                return protection == stream and self.completion_fits(tlp, expect, mask)
+            self.race_of(record).completion(record, fits)
+            if record["phase"] is None:
+                record["answered"] = True
+            entry = self.pending.get(tlp.tag)
         if entry is None and self.tolerated():
             return
         if not self.check(entry is not None, "completion with unknown tag %#x" % tlp.tag):
@@ -792,6 +870,25 @@ class Environment:
         if entry["next"] == len(blocks):
             del self.pending[tlp.tag]
 
+    def race_of(self, record):
+        return next(race for race in self.races if record in race.records)
+
+    @staticmethod
+    def completion_fits(got, expect, mask):
+        """The fields and data that compare_completion checks agree."""
+        fields = ("fmt", "type", "status", "byte_count", "lower_address", "tag", "tc",
+                  "length", "bcm", "ep")
+        if any(getattr(got, name) != getattr(expect, name) for name in fields):
+            return False
+        if int(got.attr) != int(expect.attr) or int(got.completer_id) != int(expect.completer_id):
+            return False
+        if int(got.requester_id) != int(expect.requester_id):
+            return False
+        if not expect.has_data():
+            return True
+        gd, ed = bytes(got.data), bytes(expect.data)
+        return int.from_bytes(gd[:4], "little") & mask == int.from_bytes(ed[:4], "little") & mask
+
     def binding_may_end(self, f):
         """The binding has ended, or a PF reset will end it at a time the model
         does not see."""
@@ -839,9 +936,19 @@ class Environment:
             return
         while (len(self.mmio_writes) > 1 and self.mmio_writes[0].get("optional")
                and (func, addr) != (self.mmio_writes[0]["func"], self.mmio_writes[0]["addr"])):
-            self.mmio_writes.pop(0)
-            self.mmio_b_done += 1
-        exp = self.mmio_writes.pop(0)
+            passed = self.mmio_writes.pop(0)
+            if "race" in passed:
+                self.race_of(passed["race"]).transfer(passed, False)
+            else:
+                self.mmio_b_done += 1
+        exp = self.mmio_writes[0]
+        if "race" in exp and (func, addr) == (exp["func"], exp["addr"]):
+            self.race_of(exp["race"]).transfer(exp, True)
+            if exp.get("optional"):
+                self.check(False, "MMIO write at %#x function %d of a request that was held "
+                           "and then not delivered" % (addr, func))
+                return True
+        self.mmio_writes.pop(0)
         self.check("passed_by" not in exp or (func, addr) != (exp["func"], exp["addr"]),
                    "MMIO write at %#x function %d after DMA read data at %#x that waited for it"
                    % (addr, func, exp.get("passed_by", 0)))
@@ -910,8 +1017,17 @@ class Environment:
             return beats
         while (len(self.mmio_reads) > 1 and self.mmio_reads[0].get("optional")
                and (func, addr) != (self.mmio_reads[0]["func"], self.mmio_reads[0]["addr"])):
-            self.mmio_reads.pop(0)
-        exp = self.mmio_reads.pop(0)
+            passed = self.mmio_reads.pop(0)
+            if "race" in passed:
+                self.race_of(passed["race"]).transfer(passed, False)
+        exp = self.mmio_reads[0]
+        if "race" in exp and (func, addr) == (exp["func"], exp["addr"]):
+            self.race_of(exp["race"]).transfer(exp, True)
+            if exp.get("optional"):
+                self.check(False, "MMIO read at %#x function %d of a request that was held "
+                           "and then not delivered" % (addr, func))
+                return beats
+        self.mmio_reads.pop(0)
         self.check(func == exp["func"] and addr in (exp["addr"], exp["addr"] & ~7),
                    "MMIO read function %d address %#x, expected %d %#x"
                    % (func, addr, exp["func"], exp["addr"]))
@@ -920,7 +1036,7 @@ class Environment:
                    % (addr, length, size, burst, exp["beats"], exp["addr"]))
         # A write of a fenced function that is still listed may have been dropped,
         # which counts as finished
-        dropped = sum(1 for e in self.mmio_writes if e.get("optional")
+        dropped = sum(1 for e in self.mmio_writes if e.get("optional") and "race" not in e
                       and e["ident"] < exp["ident"])
         self.check(self.mmio_b_done + dropped >= exp["after_writes"],
                    "MMIO read issued before the B of an earlier posted write")
@@ -1622,7 +1738,7 @@ class Environment:
     def ordering_released(self, mrd):
         """Read data released ahead of the B of a posted write received before
         one of its completions, which only Relaxed Ordering allows."""
-        dropped = sum(1 for e in self.mmio_writes if e.get("optional")
+        dropped = sum(1 for e in self.mmio_writes if e.get("optional") and "race" not in e
                       and e["ident"] < mrd.get("posted_all_ident", 0))
         if self.mmio_b_done + dropped < mrd.get("posted_all", 0):
             self.ordering_counts[4] += 1
@@ -1660,7 +1776,7 @@ class Environment:
                 # A posted write of a fenced function that is still listed may
                 # have been dropped, which counts as finished. Should it reach AXI
                 # later, the read data has passed it.
-                dropped = [e for e in self.mmio_writes if e.get("optional")
+                dropped = [e for e in self.mmio_writes if e.get("optional") and "race" not in e
                            and e["ident"] < mrd.get("pseq_ident", 0)]
                 self.check(self.mmio_b_done + len(dropped) >= mrd.get("pseq", 0),
                            "DMA read data passed a posted write (B %d of %d)"
@@ -1721,6 +1837,8 @@ class Environment:
         self.mmio_writes.clear()
         self.mmio_reads.clear()
         self.pending.clear()
+        self.races = []
+        self.race = None
         self.host_cpl.clear()
         self.dma_mrd_by_tag.clear()
         self.in_link = 0
