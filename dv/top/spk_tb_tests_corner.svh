@@ -68,9 +68,9 @@ endtask
 // Configuration write against LOCK of its function
 // ----------------------------------------------------------------------------
 // The outcome of a write accepted between the CMD write and the fall of busy
-// is free and the model knows no snapshot, so the outcome is judged here from
-// the registers. The model follows LOCK only for the protection of VF 2's
-// completions, and its DEVCTL read is taken as read.
+// is free. The model takes it from the write's completion and checks IF_STATUS
+// and the DEVCTL read that follow. It holds no snapshot, so the outcome is
+// judged here from the registers as well.
 longint race_offer = -1;
 longint race_cmd = -1;
 logic [15:0] race_addr = REG_CMD;
@@ -124,6 +124,7 @@ endtask
 // = LOCK of VF 2 starts offset cycles after the racing write is offered.
 task automatic race_round(input int offset);
   logic [31:0] cmd_status, if_status, snap, devctl, written;
+  string expected;
   longint seen;
   int lead, polls;
   bit applied;
@@ -143,11 +144,15 @@ task automatic race_round(input int offset);
     apb_read(REG_CMD_STATUS, cmd_status);
     polls++;
   end while (cmd_status[0] && polls < 2000);
-  void'(py("cmd_done"));
+  expected = py($sformatf("cmd_done %0d", cmd_status[7:4]));
+  check(cmd_status[7:4] == expected.atoi(),
+        $sformatf("LOCK race offset %0d: LOCK ended with status %0d, expected %s", offset,
+                  cmd_status[7:4], expected));
   wait_idle(4000);
+  check_if_status(2);
   apb_read(REG_IF_STATUS + 16'd8, if_status);
   race_snap_word(2, 1, snap);
-  host("cfg_rd_free 2 0x48");
+  host("cfg_rd 2 0x48");
   wait_idle(4000);
   void'($sscanf(py("last_cpl_data"), "%h", devctl));
 

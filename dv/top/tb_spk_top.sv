@@ -592,8 +592,9 @@ module tb;
       polls++;
     end while (status[0] && polls < timeout);
     check(!status[0], $sformatf("command %0d never ended", cmd_op));
-    // LOCK, STOP and UNLOCK take effect in the model when their wait ends
-    cmd_expected = py("cmd_done");
+    // LOCK, STOP and UNLOCK take effect in the model when their wait ends. The
+    // status shown tells the model which requests of the function were held.
+    cmd_expected = py($sformatf("cmd_done %0d", status[7:4]));
     check(status[7:4] == cmd_expected.atoi() && status[11:8] == cmd_op,
           $sformatf("command %0d ended with status %0d, expected %s", cmd_op, status[7:4],
                     cmd_expected));

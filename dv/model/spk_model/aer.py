@@ -274,19 +274,7 @@ def scrub_events(env, send, args):
     return "%d" % value
 
 
-def free_read(env, send, args):
-    """Configuration read of a register that a free outcome decides. Its data
-    is taken as read and judged by the test through last_cpl_data."""
-    f, reg = int(args[0], 0), int(args[1], 0)
-    answer = send(env.cfg_read(f, reg))
-    entry = env.pending.get((env.next_tag - 1) & 0xFF)
-    if entry is not None:
-        entry["mask"] = 0
-    return answer
-
-
 COMMANDS = {
-    "cfg_rd_free": free_read,
     "aer_rd": readback_read,
     "aer_seen": readback_seen,
     "scrub_events": scrub_events,
