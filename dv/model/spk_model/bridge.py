@@ -85,11 +85,16 @@ def _mmio_w(args):
     func, addr, length, size, burst, first = (_int(a) for a in args[:6])
     words = args[6:]
     beats = [(int(words[i], 16), int(words[i + 1], 16)) for i in range(0, len(words), 2)]
-    env.mmio_write(func, addr, length, size, burst, beats, first)
+    started = env.mmio_write(func, addr, length, size, burst, beats, first)
     if env.mmio_slverr and func < env.p.func_n:
         env.mmio_slverr -= 1
-        env.ep.log_error(func, aer.COMP_ABORT)
+        # The response of a write started before link_reset is discarded
+        logged = started is not False
+        if logged:
+            env.ep.log_error(func, aer.COMP_ABORT)
+        env.mmio_responses.append((func if env.ep.cfg.exists(func) else 0, logged))
         return "slverr"
+    env.mmio_responses.append((func, False))
     return "ok"
 
 
@@ -153,6 +158,7 @@ def _cmd(args):
     if env.ep.wait_cmd is not None:
         env.waiting.add(f)
         env.wait_started(f)
+        env.race_open(op, f)
     env.ep.msix_service()
     # The fence is up when the command ends, and cmd_end starts its 8 cycles
     env.cmd_fenced = []
@@ -177,16 +183,10 @@ def _cmd(args):
 
 
 def _cmd_done(args):
-    """CMD_STATUS busy has fallen: a waiting command takes effect. Returns the
-    status that the command must end with."""
-    wait = env.ep.wait_cmd
-    status = env.ep.finish_wait()
-    if status is not None:
-        env.cmd_status = status
-        env.waiting.discard(wait[1])
-        env.wait_ended(wait[0], wait[1], status)
-        env.ep.msix_service()
-    return "%d" % getattr(env, "cmd_status", 0)
+    """CMD_STATUS busy has fallen, with the status it shows when one is given:
+    a waiting command takes effect. Returns the status that the command must
+    end with."""
+    return "%d" % env.command_done(_int(args[0]) if args else None)
 
 
 def _cmd_end(args):
@@ -265,6 +265,7 @@ def _link_reset(args):
     env.tx_keys_reset()
     env.link_reset_cut()
     aer.link_reset_settle(env)
+    env.mmio_responses_lost()
     env.ep.link_reset()
     for s in range(env.p.stream_n):
         env.stream_cleared(s)
