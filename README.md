@@ -111,7 +111,7 @@ unless the small build is named.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Unit tests, both builds | every unit test passes | all pass | `make test` |
-| Top-level tests | 111 top-level test targets, both builds and both simulators; all pass except test-top-lock-cfg-race in both builds and test-top-random-block-small-1 and -4, listed under known issues, and the receive idle result of test-top-perf-posted | all pass | `make test` |
+| Top-level tests | 111 top-level test targets, both builds and both simulators; all pass except test-top-random-block-small-1, listed under known issues, and the receive idle result of test-top-perf-posted | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
 | Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
@@ -133,11 +133,11 @@ unless the small build is named.
 | Locked-field write, last beat to ERROR event | 3 cycles | | `make test-rx_router` |
 | Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 1 cycle | | `make test-dma` |
-| Line and branch coverage, total | 99.4% of lines, 99.4% of branches (failing runs write no coverage), measured on release 1.0 and not yet rerun | at least 90% each | `make coverage` |
+| Line and branch coverage, total | 99.4% of lines (1,225 of 1,232), 99.4% of branches (2,277 of 2,290), failing runs writing no coverage | at least 90% each | `make coverage` |
 | Cover points of the test plan | 146 of 146 hit, none waived | every point hit | `make coverage` |
 | `make ci` wall time, clean clone, 8 cores | 1,099 s (18.3 minutes) on a machine otherwise idle, with the mutants and proofs beside the tests | 30 minutes | `.ci/run` |
 | Top-level simulator build, large build without coverage | 9 minutes 22 seconds and 3.0 GB at most, on a loaded machine, where the build of the previous release took 24 minutes and 8.2 GB, since each group of tests compiles as a function of its own | | `make build/top/large/Vtb` |
-| Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time), in about 8 minutes | at most 2 waived | `make mutants` |
+| Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time) | at most 2 waived | `make mutants` |
 | Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
 
 The synthesis figures below are the worst setup slack of the layout estimate
@@ -270,14 +270,16 @@ Failing tests:
   target below explains. The other results of that run, the transmit figure
   (0.00% idle on `m_tx`) among them, fail continuous integration when they
   fail.
-- test-top-lock-cfg-race, both builds: the reference model does not time the
-  request hold of specification section 6.2, so it expects a configuration
-  write that races LOCK to be completed in the clear before LOCK, where the
-  design may hold it and complete it after LOCK on the function's stream.
-- test-top-random-block-small-1 and -4: an MMIO read held by the same hold
-  is decided under the state that LOCK leaves (UR), where the model expects
-  it to reach AXI (CA after SLVERR). These seeds passed before the hold was
-  added, and the model must learn the hold to close them.
+- test-top-random-block-small-1 (seed 94): a design fault. A function sent
+  to ERROR while read tags of it are orphaned raises `scrub_req` only once
+  those tags retire, which is late in its UNLOCK wait, where specification
+  section 6.3 raises it as soon as the fence is up, the purge is done and
+  no AXI transaction of the function is open. The scrub of function 9 then
+  ends about 132,000 cycles late and IRQ_STATUS bit 5 is set in the next
+  epoch of the test. The scrub waits for the whole quiescence of section
+  6.2, whose read tags include the orphaned ones. This seed passed before
+  the request hold of section 6.2 changed the run's timing, so it is a
+  regression that stays listed only until the RTL is mended.
 
 The known-failure list names result lines, not targets. Its entry for the
 small random block test excuses that result name in all four of its seeds.
