@@ -214,6 +214,19 @@ Each must leave ``m_tx`` by the cycle in which a CMD_STATUS read first shows
 the command ended, and a fenced one not sent by then must never leave. Each
 test prints how many waits were checked and how many TLPs they owed.
 
+A request of a function that arrives between the CMD write of its LOCK,
+STOP or UNLOCK and the end of that command may be taken before the router
+holds the function's requests or be held and decided under the state the
+command leaves (specification section 6.2). The model decides such a
+request both ways and takes the outcome from what is seen first: the
+completion, clear or on the stream, with its status and data, the transfer
+at ``m_mmio``, a later request that overtakes it, or the status that the
+command ends with. A held request also holds every later one of the
+function, and everything that follows is then checked exactly against the
+chosen outcome. Requests whose two outcomes cannot be told apart at the
+ports keep the outcome decided on arrival, and the release latency of
+requests received in such a window is not checked.
+
 A transmitted TLP whose last beat is taken at the edge at which the
 testbench raises ``link_reset`` is checked against the key sets from before
 the reset. From the next edge on, a stream TLP that opens under a key loaded
@@ -311,8 +324,9 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   checks the offset reached. Either the write is applied, LOCK ends OK and
   DEVCTL and snapshot word 1 hold the write, or the write is filtered as
   locked and VF 2 is in ERROR with cause 1 and DEVCTL unchanged. The model
-  knows no snapshot and cannot choose between the outcomes, so LOCK is
-  written to the design alone and the outcome is judged from the registers.
+  takes the outcome from the write's completion and checks the LOCK status,
+  IF_STATUS and a DEVCTL read against it. The snapshot, which the model does
+  not hold, is judged from the registers.
 - top-stream-frame sends a stream MWr of Length 16 DW to VF 1 in RUN whose
   frame is 4, 8 or 20 bytes short or 4 or 8 bytes long, with the counter
   that the sub-stream expects next, followed at once or once the link is
