@@ -135,7 +135,7 @@ unless the small build is named.
 | DMA release, last verdict to first R beat | 1 cycle | | `make test-dma` |
 | Line and branch coverage, total | 99.4% of lines (1,225 of 1,232), 99.4% of branches (2,277 of 2,290), failing runs writing no coverage | at least 90% each | `make coverage` |
 | Cover points of the test plan | 146 of 146 hit, none waived | every point hit | `make coverage` |
-| `make ci` wall time, clean clone, 8 cores | 1,099 s (18.3 minutes) on a machine otherwise idle, with the mutants and proofs beside the tests | 30 minutes | `.ci/run` |
+| `make ci` wall time, clean clone, 8 cores | 2,201 s (36.7 minutes) with two other simulator builds running on the machine, the top-level coverage builds taking 1,528 and 1,549 s of it; 1,099 s on an idle machine for release 1.0, not rerun idle | 30 minutes | `.ci/run` |
 | Top-level simulator build, large build without coverage | 9 minutes 22 seconds and 3.0 GB at most, on a loaded machine, where the build of the previous release took 24 minutes and 8.2 GB, since each group of tests compiles as a function of its own | | `make build/top/large/Vtb` |
 | Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time) | at most 2 waived | `make mutants` |
 | Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
@@ -246,15 +246,15 @@ MSI-X unit's two transmit sources are held idle in the transmit proofs. The
 proofs of counter-once and tag-retire close by induction with strengthening
 invariants of the counter table and of the tag table asserted in their
 harnesses. Times are from the `make ci` run above, where the proofs ran
-beside the tests.
+beside the tests on a loaded machine.
 
 | Property | Result | Depth |
 |---|---|---|
-| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 34 s | unbounded |
-| No TLP of a bound function leaves unencrypted | pass, 284 s | 18 |
-| No byte of a TLP that failed its tag reaches AXI | pass, 206 s | 12 |
-| No key and counter pair transmits twice | pass, 113 s | unbounded (k-induction) |
-| Every read tag retires exactly once | pass, 34 s | unbounded |
+| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 52 s | unbounded |
+| No TLP of a bound function leaves unencrypted | pass, 364 s | 18 |
+| No byte of a TLP that failed its tag reaches AXI | pass, 216 s | 12 |
+| No key and counter pair transmits twice | pass, 122 s | unbounded (k-induction) |
+| Every read tag retires exactly once | pass, 44 s | unbounded |
 
 ## Known issues
 
