@@ -323,6 +323,10 @@ Missed targets:
   each corner. The unit layouts of `make pnr` time each unit's ports against
   a fifth of the period on each side, so the paths between units and the
   101 cells of the top's glue are not timed in a layout.
+- `make ci` wall time: 36.7 minutes in the only clean run on this RTL,
+  against the aim of 30, with two other simulator builds sharing the
+  machine. The two top-level coverage builds took about 25 minutes of it.
+  No run on an idle machine has been made on this RTL.
 
 Weaknesses found by tests, probes or reading the design:
 
