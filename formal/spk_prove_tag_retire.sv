@@ -203,7 +203,8 @@ module spk_prove_tag_retire #(
       .ce_func             (ce_func),
       .ce_stream           (ce_stream),
       .ce_ok               (ce_ok),
-      .dma_busy            ()
+      .dma_busy            (),
+      .dma_axi_busy        ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -152,7 +152,8 @@ module spk_dma #(
     output wire [       3:0] dma_evt_code,
     output wire [     127:0] dma_evt_hdr,
 
-    output wire [FUNC_N-1:0] dma_busy
+    output wire [FUNC_N-1:0] dma_busy,
+    output wire [FUNC_N-1:0] dma_axi_busy
 );
 
   localparam SLOT_W = $clog2(512 * 8 / DATA_W);
@@ -460,6 +461,7 @@ module spk_dma #(
   reg  [ RD_CNT_W-1:0] rd_count_reg                             [0:FUNC_N-1];
   reg  [TAG_CNT_W-1:0] tag_count_reg                            [0:FUNC_N-1];
   reg  [   FUNC_N-1:0] busy;
+  reg  [   FUNC_N-1:0] axi_busy;
 
   // Finished bursts and retired tags leave the counts one cycle late, which
   // keeps the R, B and retirement paths out of the counters. Busy then holds
@@ -516,10 +518,12 @@ module spk_dma #(
 
   always @(*) begin
     for (f = 0; f < FUNC_N; f = f + 1) begin
-      busy[f] = (wr_count_reg[f] != 0) || (rd_count_reg[f] != 0) || (tag_count_reg[f] != 0);
+      axi_busy[f] = (wr_count_reg[f] != 0) || (rd_count_reg[f] != 0);
+      busy[f]     = axi_busy[f] || (tag_count_reg[f] != 0);
     end
   end
 
-  assign dma_busy = busy;
+  assign dma_busy     = busy;
+  assign dma_axi_busy = axi_busy;
 
 endmodule

@@ -45,6 +45,7 @@ module spk_tdi #(
     // quiescence
     input wire [FUNC_N-1:0] txq_busy,
     input wire [FUNC_N-1:0] dma_busy,
+    input wire [FUNC_N-1:0] dma_axi_busy,
     input wire [FUNC_N-1:0] rx_busy,
     input wire [FUNC_N-1:0] mmio_busy,
 
@@ -135,6 +136,7 @@ module spk_tdi #(
   wire stream_in_use;
 
   wire [FUNC_N-1:0] quiescent = ~(txq_busy | dma_busy | rx_busy | mmio_busy);
+  wire [FUNC_N-1:0] scrub_clear = ~(rx_busy | dma_axi_busy | mmio_busy);
 
   // --------------------------------------------------------------------------
   // Selected stream of the command
@@ -289,6 +291,7 @@ module spk_tdi #(
       .stream_usable   (stream_usable),
       .fail_now        (fail_now),
       .quiescent       (quiescent),
+      .scrub_clear     (scrub_clear),
       .flr_reset_valid (flr_reset_valid),
       .flr_reset_func  (flr_reset_func),
       .flr_reset_ready (flr_reset_ready),

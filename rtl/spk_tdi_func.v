@@ -57,8 +57,9 @@ module spk_tdi_func #(
     input wire [STREAM_N-1:0] stream_usable,
     input wire [STREAM_N-1:0] fail_now,
 
-    // quiescence
+    // quiescence, and the part of it that the scrub waits for
     input wire [FUNC_N-1:0] quiescent,
+    input wire [FUNC_N-1:0] scrub_clear,
 
     // function-level reset of the registers
     output wire              flr_reset_valid,
@@ -124,6 +125,8 @@ module spk_tdi_func #(
   reg [FUNC_N-1:0] hold_next;
   reg [2*FUNC_N-1:0] settle_reg;
   reg [2*FUNC_N-1:0] settle_next;
+  reg [2*FUNC_N-1:0] scrub_count_reg;
+  reg [2*FUNC_N-1:0] scrub_count_next;
   reg [2*FUNC_N-1:0] scrub_reg;
   reg [2*FUNC_N-1:0] scrub_next;
 
@@ -246,6 +249,7 @@ module spk_tdi_func #(
     flr_pend_next    = flr_pend_reg;
     flr_written_next = flr_written_reg;
     settle_next      = settle_reg;
+    scrub_count_next = scrub_count_reg;
     scrub_next       = scrub_reg;
     to_error         = {FUNC_N{1'b0}};
     flr_ready        = {FUNC_N{1'b0}};
@@ -338,10 +342,20 @@ module spk_tdi_func #(
         settle_next[f*2+:2] = 2'd0;
       end
 
+      // The scrub waits only for the purge and both AXI ports, not for the
+      // transmit queues or orphaned read tags, which can take a timeout.
+      if (fence_reg[f] && rx_block_reg[f] && dma_block_reg[f] && scrub_clear[f]) begin
+        if (scrub_count_reg[f*2+:2] != SETTLE_LAST) begin
+          scrub_count_next[f*2+:2] = scrub_count_reg[f*2+:2] + 2'd1;
+        end
+      end else begin
+        scrub_count_next[f*2+:2] = 2'd0;
+      end
+
       // four-phase scrub handshake
       case (scrub_reg[f*2+:2])
         SC_IDLE: begin
-          if (fence_reg[f] && settle_reg[f*2+:2] == SETTLE_LAST) begin
+          if (fence_reg[f] && scrub_count_reg[f*2+:2] == SETTLE_LAST) begin
             scrub_next[f*2+:2] = SC_REQ;
           end
         end
@@ -400,6 +414,7 @@ module spk_tdi_func #(
       wait_reg        <= {FUNC_N{1'b0}};
       hold_reg        <= {FUNC_N{1'b0}};
       settle_reg      <= {2 * FUNC_N{1'b0}};
+      scrub_count_reg <= {2 * FUNC_N{1'b0}};
       scrub_reg       <= {2 * FUNC_N{1'b0}};
       flr_valid_reg   <= 1'b0;
       flr_func_reg    <= {FUNC_W{1'b0}};
@@ -418,6 +433,7 @@ module spk_tdi_func #(
       wait_reg        <= wait_next;
       hold_reg        <= hold_next;
       settle_reg      <= settle_next;
+      scrub_count_reg <= scrub_count_next;
       scrub_reg       <= scrub_next;
       error_evt_reg   <= |to_error;
       scrub_evt_reg   <= scrub_evt_next;

@@ -313,6 +313,7 @@ module spk_top #(
   wire [TAG_W+$clog2(512*8/DATA_W)-1:0] cl_row;
   wire [        $clog2(512*8/DATA_W):0] cl_rows;
   wire [                    FUNC_N-1:0] dma_busy;
+  wire [                    FUNC_N-1:0] dma_axi_busy;
   wire                                  cl_match;
   wire                                  cl_quiet;
   wire                                  dma_p_tx_ready;
@@ -1116,7 +1117,8 @@ module spk_top #(
       .dma_evt_func        (dma_evt_func),
       .dma_evt_code        (dma_evt_code),
       .dma_evt_hdr         (dma_evt_hdr),
-      .dma_busy            (dma_busy)
+      .dma_busy            (dma_busy),
+      .dma_axi_busy        (dma_axi_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -1557,6 +1559,7 @@ module spk_top #(
       .tx_sfail_cause (tx_sfail_cause),
       .txq_busy       (tx_busy),
       .dma_busy       (dma_busy),
+      .dma_axi_busy   (dma_axi_busy),
       .rx_busy        (rx_busy),
       .mmio_busy      (mmio_busy),
       .rx_key_valid   (rx_key_valid),

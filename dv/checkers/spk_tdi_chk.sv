@@ -26,7 +26,8 @@ module spk_tdi_chk #(
     input wire [          FUNC_N-1:0] if_fence,
     input wire [          FUNC_N-1:0] if_dma_block,
     input wire [          FUNC_N-1:0] if_rx_block,
-    input wire [          FUNC_N-1:0] if_quiescent
+    input wire [          FUNC_N-1:0] if_quiescent,
+    input wire [          FUNC_N-1:0] scrub_clear
 );
 
   // --------------------------------------------------------------------------
@@ -113,19 +114,39 @@ module spk_tdi_chk #(
         end
       end
 
-      // The request follows a settled quiescence with both blocks up, which
-      // may have lapsed in the cycle before the rise, so quiescence is taken
-      // from any cycle since the fence rose.
+      // The request follows a settled purge with both AXI ports idle and
+      // both blocks up, which may have lapsed in the cycle before the rise,
+      // so it is taken from any cycle since the fence rose.
       logic settled_reg;
       always @(posedge clk) begin
         if (rst || !if_fence[g]) settled_reg <= 1'b0;
-        else if (if_quiescent[g] && if_rx_block[g] && if_dma_block[g]) settled_reg <= 1'b1;
+        else if (scrub_clear[g] && if_rx_block[g] && if_dma_block[g]) settled_reg <= 1'b1;
+      end
+
+      // Cycles in a row with the fence up and nothing that the scrub waits
+      // for, and whether a request has been raised since the fence rose
+      logic [2:0] clear_count;
+      logic       scrub_seen;
+      always @(posedge clk) begin
+        if (rst || !if_fence[g]) begin
+          clear_count <= '0;
+          scrub_seen  <= 1'b0;
+        end else begin
+          if (!(scrub_clear[g] && if_rx_block[g] && if_dma_block[g])) clear_count <= '0;
+          else if (clear_count != 3'd7) clear_count <= clear_count + 3'd1;
+          if (scrub_req[g]) scrub_seen <= 1'b1;
+        end
       end
 
       // four-phase scrub
       a_scrub_rise :
       assert property (@(posedge clk) disable iff (rst)
         scrub_req[g] && !scrub_q |-> if_fence[g] && settled_reg);
+
+      // Orphaned read tags and queued TLPs do not delay the request
+      a_scrub_due :
+      assert property (@(posedge clk) disable iff (rst)
+        clear_count >= 3'd5 |-> scrub_seen);
 
       a_scrub_hold :
       assert property (@(posedge clk) disable iff (rst)
@@ -170,5 +191,6 @@ bind spk_tdi spk_tdi_chk #(
     .if_fence       (if_fence),
     .if_dma_block   (if_dma_block),
     .if_rx_block    (if_rx_block),
-    .if_quiescent   (if_quiescent)
+    .if_quiescent   (if_quiescent),
+    .scrub_clear    (scrub_clear)
 );

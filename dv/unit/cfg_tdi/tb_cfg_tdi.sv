@@ -102,6 +102,7 @@ module tb_cfg_tdi;
   logic [STREAM_W-1:0] rx_sfail_stream = '0, tx_sfail_stream = '0;
   logic [2:0] rx_sfail_cause = '0, tx_sfail_cause = '0;
   logic [FUNC_N-1:0] txq_busy = '0, dma_busy = '0, rx_busy = '0, mmio_busy = '0;
+  logic [FUNC_N-1:0] dma_axi_busy = '0;
   logic [KEY_N-1:0] rx_key_valid = '0, tx_key_valid = '0;
   wire kz_valid, kz_all;
   wire [STREAM_W-1:0] kz_stream;
@@ -311,6 +312,7 @@ module tb_cfg_tdi;
       .tx_sfail_cause(tx_sfail_cause),
       .txq_busy(txq_busy),
       .dma_busy(dma_busy),
+      .dma_axi_busy(dma_axi_busy),
       .rx_busy(rx_busy),
       .mmio_busy(mmio_busy),
       .rx_key_valid(rx_key_valid),
