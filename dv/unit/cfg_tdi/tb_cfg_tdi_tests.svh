@@ -446,15 +446,12 @@ task automatic test_run_stop();
   cmd(OP_KEYSET, 0, 1, 0, ST_BAD_STREAM, "KEYSET inactive stream");
   cmd(OP_STREAM_OFF, 0, 0, 0, ST_BAD_STATE, "STREAM_OFF with a running function");
 
-  // STOP: fence, drain, scrub
+  // STOP: fence, scrub beside the drain, then the wait for the queue
   scrub_auto  = 1'b0;
   txq_busy[0] = 1'b1;
   cmd_issue(OP_STOP, 0, 0, 0);
   wait_cycles(12);
-  check(if_fence[0] && state_of(0) == RUN && !scrub_req[0], "STOP fences, waits for the queue");
-  txq_busy[0] = 1'b0;
-  wait_cycles(8);
-  check(scrub_req[0] && state_of(0) == RUN, "scrub requested once quiescent");
+  check(if_fence[0] && state_of(0) == RUN && scrub_req[0], "STOP fences, scrub does not wait for the queue");
   wait_cycles(10);
   check(scrub_req[0], "scrub request held until acknowledged");
   @(negedge clk) scrub_ack[0] = 1'b1;
@@ -462,6 +459,9 @@ task automatic test_run_stop();
   check(!scrub_req[0] && state_of(0) == RUN, "request falls, STOP waits for acknowledge low");
   @(negedge clk) scrub_ack[0] = 1'b0;
   scrub_auto = 1'b1;
+  wait_cycles(12);
+  check(state_of(0) == RUN && cmd_busy, "scrub done, STOP waits for the queue");
+  txq_busy[0] = 1'b0;
   cmd_wait(st);
   check(st == ST_OK && state_of(0) == UNLOCKED && !if_bound[0] && !if_fence[0],
         "STOP ends unlocked and unbound");
