@@ -726,6 +726,11 @@ module spk_top_cover #(
   cover property (@(posedge clk) disable iff (rst)
                   |(scrub_ack_last[FUNC_N-1:1] & ~scrub_ack[FUNC_N-1:1]));
 
+  // Scrub requested while read tags of the function are still orphaned
+  c_scrub_tags_open :
+  cover property (@(posedge clk) disable iff (rst)
+                  |(scrub_req & ~$past(scrub_req) & dma_busy & ~dma_axi_busy));
+
   // ==========================================================================
   // Interface states, commands and streams
   // ==========================================================================
@@ -884,6 +889,8 @@ bind tb spk_top_cover u_top_cover (
     .s_dma_rready    (s_dma_rready),
     .scrub_req       (scrub_req),
     .scrub_ack       (scrub_ack),
+    .dma_busy        (u_dut.dma_busy),
+    .dma_axi_busy    (u_dut.dma_axi_busy),
     .s_msix_valid    (s_msix_valid),
     .s_msix_ready    (s_msix_ready),
     .s_apb_psel      (s_apb_psel),
