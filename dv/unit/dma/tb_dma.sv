@@ -111,6 +111,7 @@ module tb_dma;
   logic [TAG_W-1:0] cv_tag;
   logic [15:0] cv_pseq, done_seq;
   logic [FUNC_N-1:0] dma_busy;
+  logic [FUNC_N-1:0] dma_axi_busy;
   logic dma_evt_valid;
   logic [FUNC_W-1:0] dma_evt_func;
   logic [3:0] dma_evt_code;
@@ -245,7 +246,8 @@ module tb_dma;
       .dma_evt_func        (dma_evt_func),
       .dma_evt_code        (dma_evt_code),
       .dma_evt_hdr         (dma_evt_hdr),
-      .dma_busy            (dma_busy)
+      .dma_busy            (dma_busy),
+      .dma_axi_busy        (dma_axi_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -1302,6 +1304,121 @@ module tb_dma;
   end
 
   // --------------------------------------------------------------------------
+  // AXI busy watch
+  // --------------------------------------------------------------------------
+  // Bursts open per function are counted from the handshakes seen at each
+  // falling edge. A bit of dma_axi_busy may rise up to two cycles after the
+  // handshake that opens a burst and fall up to three cycles after the one
+  // that closes it, so it is checked only where the count has been steady.
+  int axi_open[FUNC_N];
+  bit [1:0] axi_open_hist[FUNC_N];
+  int aw_open_func[16][$];
+  int ar_open_func[16][$];
+  int aw_hs_cycle[FUNC_N];
+  int b_hs_cycle[FUNC_N];
+  int b_hs_n[FUNC_N];
+  int ar_hs_cycle[FUNC_N];
+  int rlast_hs_cycle[FUNC_N];
+  int rlast_hs_n[FUNC_N];
+  int axi_rise_cycle[FUNC_N];
+  int axi_rise_n[FUNC_N];
+  int axi_fall_cycle[FUNC_N];
+  int axi_fall_n[FUNC_N];
+  logic [FUNC_N-1:0] axi_busy_last;
+  int axi_busy_only = -1;
+
+  always @(negedge clk) begin
+    if (rst) begin
+      for (int f = 0; f < FUNC_N; f++) begin
+        axi_open[f] = 0;
+        axi_open_hist[f] = 2'b00;
+      end
+      for (int i = 0; i < 16; i++) begin
+        aw_open_func[i].delete();
+        ar_open_func[i].delete();
+      end
+      axi_busy_last = '0;
+    end else begin
+      if ((dma_axi_busy & ~dma_busy) != '0)
+        error($sformatf("dma_axi_busy %h outside dma_busy %h", dma_axi_busy, dma_busy));
+      if (axi_busy_only >= 0) begin
+        automatic logic [FUNC_N-1:0] others = dma_axi_busy;
+        others[axi_busy_only] = 1'b0;
+        if (others != '0) error($sformatf("dma_axi_busy %h of functions without traffic", others));
+      end
+
+      // steady counts against the output
+      for (int f = 0; f < FUNC_N; f++) begin
+        if (axi_open[f] > 0 && axi_open_hist[f][0] && !dma_axi_busy[f])
+          error($sformatf("dma_axi_busy[%0d] low with %0d bursts open", f, axi_open[f]));
+        if (axi_open[f] == 0 && axi_open_hist[f] == 2'b00 && dma_axi_busy[f])
+          error($sformatf("dma_axi_busy[%0d] high three cycles after its last burst closed", f));
+        axi_open_hist[f] = {axi_open_hist[f][0], axi_open[f] > 0};
+        if (dma_axi_busy[f] && !axi_busy_last[f]) begin
+          axi_rise_cycle[f] = cycle;
+          axi_rise_n[f]++;
+        end
+        if (!dma_axi_busy[f] && axi_busy_last[f]) begin
+          axi_fall_cycle[f] = cycle;
+          axi_fall_n[f]++;
+        end
+      end
+      axi_busy_last = dma_axi_busy;
+
+      // handshakes of this cycle
+      if (awvalid && awready) begin
+        automatic int f = awuser;
+        aw_open_func[awid].push_back(f);
+        if (f < FUNC_N) begin
+          axi_open[f]++;
+          aw_hs_cycle[f] = cycle;
+        end
+      end
+      if (bvalid && bready && aw_open_func[bid].size() > 0) begin
+        automatic int f = aw_open_func[bid].pop_front();
+        if (f < FUNC_N) begin
+          axi_open[f]--;
+          b_hs_cycle[f] = cycle;
+          b_hs_n[f]++;
+        end
+      end
+      if (arvalid && arready) begin
+        automatic int f = aruser;
+        ar_open_func[arid].push_back(f);
+        if (f < FUNC_N) begin
+          axi_open[f]++;
+          ar_hs_cycle[f] = cycle;
+        end
+      end
+      if (rvalid && rready && rlast && ar_open_func[rid].size() > 0) begin
+        automatic int f = ar_open_func[rid].pop_front();
+        if (f < FUNC_N) begin
+          axi_open[f]--;
+          rlast_hs_cycle[f] = cycle;
+          rlast_hs_n[f]++;
+        end
+      end
+    end
+  end
+
+  // one rise and one fall of dma_axi_busy[f] around a single burst
+  task automatic check_axi_window(input string what, input int f, input int open_cycle,
+                                  input int close_cycle, input int rise0, input int fall0);
+    automatic int rise_lag = axi_rise_cycle[f] - open_cycle;
+    automatic int fall_lag = axi_fall_cycle[f] - close_cycle;
+    $display("%s of function %0d: dma_axi_busy rose %0d cycles after AR or AW, fell %0d after the end",
+             what, f, rise_lag, fall_lag);
+    if (axi_rise_n[f] - rise0 != 1 || axi_fall_n[f] - fall0 != 1)
+      error($sformatf("%s: dma_axi_busy rose %0d and fell %0d times, expected once each", what,
+                      axi_rise_n[f] - rise0, axi_fall_n[f] - fall0));
+    if (rise_lag < 0 || rise_lag > 2)
+      error($sformatf("%s: dma_axi_busy rose %0d cycles after the address handshake", what,
+                      rise_lag));
+    if (fall_lag < 1 || fall_lag > 3)
+      error($sformatf("%s: dma_axi_busy fell %0d cycles after the last handshake", what, fall_lag));
+  endtask
+
+  // --------------------------------------------------------------------------
   // AXI outputs under reset
   // --------------------------------------------------------------------------
   // Cycles of rst, and for each of awready, wready, bvalid, arready and
@@ -2244,6 +2361,156 @@ module tb_dma;
       if_state[2*f+:2] = `SPK_IF_UNLOCKED;
       repeat (30) @(posedge clk);
       wait_idle(5000);
+    end
+    end_case();
+
+    // ------------------------------------------------------------------
+    // A fenced read ends on AXI with SLVERR while its completions are still
+    // owed, so dma_axi_busy falls after its last R beat and dma_busy stays
+    // high until the orphaned tags retire.
+    begin_case("fence_ends_bursts_before_tags");
+    defaults();
+    wait_idle(5000);
+    begin
+      automatic int f = 2;
+      automatic int beats = 1024 / BYTES;
+      automatic int waited = 0;
+      automatic bit dropped = 0;
+      automatic int n0;
+      automatic int rise0;
+      automatic int fall0;
+      automatic int ri0;
+      automatic int e0;
+      axi_busy_only = f;
+
+      // write, its B response held
+      b_ready_pct = 0;
+      n0 = b_hs_n[f];
+      rise0 = axi_rise_n[f];
+      fall0 = axi_fall_n[f];
+      add_write(6, f, 4, 0, 0);
+      while (!bvalid && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!bvalid) error("no B response of the write");
+      repeat (50) begin
+        @(negedge clk);
+        if (!dma_axi_busy[f]) dropped = 1;
+      end
+      if (dropped) error("dma_axi_busy low while the B response was held");
+      b_ready_pct = 100;
+      waited = 0;
+      while (b_hs_n[f] == n0 && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      repeat (6) @(negedge clk);
+      check_axi_window("write", f, aw_hs_cycle[f], b_hs_cycle[f], rise0, fall0);
+      wait_idle(5000);
+
+      // read, its R beats held
+      r_ready_pct = 0;
+      n0 = rlast_hs_n[f];
+      rise0 = axi_rise_n[f];
+      fall0 = axi_fall_n[f];
+      dropped = 0;
+      waited = 0;
+      add_read(7, f, 4, 0, 0);
+      while (!rvalid && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!rvalid) error("no R beat of the read");
+      repeat (50) begin
+        @(negedge clk);
+        if (!dma_axi_busy[f]) dropped = 1;
+      end
+      if (dropped) error("dma_axi_busy low while the R beats were held");
+      r_ready_pct = 100;
+      waited = 0;
+      while (rlast_hs_n[f] == n0 && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      repeat (6) @(negedge clk);
+      check_axi_window("read", f, ar_hs_cycle[f], rlast_hs_cycle[f], rise0, fall0);
+      wait_idle(5000);
+
+      // read of two MRds whose completions are held
+      r_ready_pct = 0;
+      align_bytes = 512;
+      n0 = rlast_hs_n[f];
+      rise0 = axi_rise_n[f];
+      fall0 = axi_fall_n[f];
+      e0 = r_slverr;
+      ri0 = next_req;
+      dropped = 0;
+      waited = 0;
+      mode_plan.push_back(M_HOLD);
+      mode_plan.push_back(M_HOLD);
+      add_read(8, f, beats, 0, 0);
+      while (next_req < ri0 + 2 && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (next_req != ri0 + 2) error($sformatf("%0d MRds of the read, expected 2", next_req - ri0));
+      repeat (20) @(negedge clk);
+      if (rvalid) error("R beat before any completion");
+      if (!dma_axi_busy[f] || !dma_busy[f]) error("read not busy before the fence");
+
+      // fence, and the beats leave with SLVERR after a hold
+      foreach (exp_kind[a]) if (beat_func[a] == f) exp_kind[a] = K_ERR;
+      if_fence[f] = 1'b1;
+      fence_cycle[f] = cycle;
+      fence_beats[f] = 0;
+      waited = 0;
+      while (!rvalid && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!rvalid) error("no R beat after the fence");
+      repeat (50) begin
+        @(negedge clk);
+        if (!dma_axi_busy[f]) dropped = 1;
+      end
+      if (dropped) error("dma_axi_busy low while the fenced R beats were held");
+      r_ready_pct = 100;
+      waited = 0;
+      while (rlast_hs_n[f] == n0 && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      repeat (6) @(negedge clk);
+      check_axi_window("fenced read", f, ar_hs_cycle[f], rlast_hs_cycle[f], rise0, fall0);
+      if (r_slverr - e0 != beats)
+        error($sformatf("%0d SLVERR beats of the fenced read, expected %0d", r_slverr - e0, beats));
+      if (next_req == ri0 + 2 && (!tag_busy[req[ri0].tag] || !tag_busy[req[ri0+1].tag]))
+        error("orphaned tag retired before its completions arrived");
+
+      // the orphaned tags keep dma_busy high
+      dropped = 0;
+      repeat (200) begin
+        @(negedge clk);
+        if (!dma_busy[f]) dropped = 1;
+      end
+      if (dropped) error("dma_busy low with the read tags orphaned");
+
+      // the held completions arrive and retire the tags
+      release_held();
+      waited = 0;
+      while (dma_busy[f] && waited < CPL_TIMEOUT) begin
+        @(negedge clk);
+        waited++;
+      end
+      $display("function %0d: dma_busy fell %0d cycles after the held completions were released",
+               f, waited);
+      if (dma_busy[f]) error("dma_busy still high after the completions arrived");
+      else if (waited > 1000) error("orphaned tags waited for the timeout");
+      wait_idle(CPL_TIMEOUT * 2);
+      if_fence[f] = 1'b0;
+      fence_cycle.delete(f);
+      axi_busy_only = -1;
     end
     end_case();
 
