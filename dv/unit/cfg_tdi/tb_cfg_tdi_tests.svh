@@ -1383,6 +1383,484 @@ task automatic test_scrub_reset();
   scrub_auto = 1'b1;
 endtask
 
+// --------------------------------------------------------------------------
+// Scrub request under orphaned tags, open bursts and queued TLPs
+// --------------------------------------------------------------------------
+// Cycles at which every fence and scrub request last rose, requests raised
+// and handshakes ended
+longint            fence_rise [FUNC_N];
+longint            scrub_rise [FUNC_N];
+int                scrub_count[FUNC_N];
+int                scrub_done [FUNC_N];
+logic [FUNC_N-1:0] fence_last = '0;
+logic [FUNC_N-1:0] scrub_last = '0;
+logic [FUNC_N-1:0] ack_last = '0;
+
+initial begin
+  for (int f = 0; f < FUNC_N; f++) begin
+    fence_rise[f]  = -1;
+    scrub_rise[f]  = -1;
+    scrub_count[f] = 0;
+    scrub_done[f]  = 0;
+  end
+end
+
+always @(posedge clk) begin
+  fence_last <= if_fence;
+  scrub_last <= scrub_req;
+  ack_last   <= scrub_ack;
+  for (int f = 0; f < FUNC_N; f++) begin
+    if (!scrub_ack[f] && ack_last[f]) scrub_done[f] <= scrub_done[f] + 1;
+    if (if_fence[f] && !fence_last[f]) fence_rise[f] <= cycle;
+    if (scrub_req[f] && !scrub_last[f]) begin
+      scrub_rise[f]  <= cycle;
+      scrub_count[f] <= scrub_count[f] + 1;
+    end
+  end
+end
+
+// Functions answered by this responder while scrub_auto is clear
+logic [FUNC_N-1:0] scrub_auto_mask = '0;
+always @(posedge clk) begin
+  for (int f = 0; f < FUNC_N; f++) begin
+    if (!scrub_auto && scrub_auto_mask[f]) scrub_ack[f] <= scrub_req[f];
+  end
+end
+
+// One more cycle after each wait, so that the rise records above are current
+task automatic wait_scrub_req(input int f, input int limit);
+  int n = 0;
+  while (!scrub_req[f] && n < limit) begin
+    @(negedge clk);
+    n++;
+  end
+  @(negedge clk);
+endtask
+
+// The reset pulse and the reset register values may follow the fence
+task automatic wait_fence_down(input int f, input int limit);
+  int n = 0;
+  while (if_fence[f] && n < limit) begin
+    @(negedge clk);
+    n++;
+  end
+  wait_cycles(4);
+endtask
+
+// Request raised within 8 cycles of since, counted from the cycle at which
+// the design first sees the condition
+task automatic expect_scrub_after(input int f, input longint since, input string what);
+  wait_scrub_req(f, 16);
+  check(scrub_req[f] && scrub_rise[f] >= since && scrub_rise[f] - since <= 8, $sformatf(
+        "%s: scrub_req[%0d] %0d cycles after its condition, at most 8 (req %0d, rise %0d, from %0d)",
+        what, f, scrub_rise[f] - since, scrub_req[f], scrub_rise[f], since));
+endtask
+
+// Four-phase handshake by hand, IRQ_STATUS bit 5 only once scrub_ack falls
+task automatic scrub_by_hand(input int f, input string what);
+  logic [31:0] value;
+  int n = 0;
+  apb_write(16'h0010, 32'h0000_0020);
+  @(negedge clk) scrub_ack[f] = 1'b1;
+  while (scrub_req[f] && n < 4) begin
+    @(negedge clk);
+    n++;
+  end
+  check(!scrub_req[f], $sformatf("%s: scrub_req falls after scrub_ack", what));
+  apb_read(16'h0010, value);
+  check(!value[5], $sformatf("%s: no scrub interrupt while scrub_ack is high", what));
+  @(negedge clk) scrub_ack[f] = 1'b0;
+  wait_cycles(2);
+  apb_read(16'h0010, value);
+  check(value[5], $sformatf("%s: IRQ_STATUS bit 5 once the scrub is done", what));
+endtask
+
+// Run after rst: bus capture, seven VFs, stream 1 up
+task automatic scrub_setup();
+  expect_write(0, R_CMD, 4'h3, 32'h0000_0006, ALLOW, "scrub: bus capture");
+  expect_write(0, R_NUMVF, 4'h3, 32'h0000_0007, ALLOW, "scrub: NumVFs 7");
+  expect_write(0, R_SRIOV_CTRL, 4'h1, 32'h0000_0019, ALLOW, "scrub: VF Enable");
+  stream_on(1);
+endtask
+
+// ERROR with one condition of the scrub held: 0 open burst, 1 MMIO, 2 purge
+task automatic scrub_held_case(input int f, input int which, input string what);
+  int count;
+  int early = 0;
+  longint released;
+  bind_lock(f, 1);
+  cmd(OP_START, f, 0, 0, ST_OK, $sformatf("%s: START %0d", what, f));
+  scrub_auto = 1'b0;
+  @(negedge clk);
+  case (which)
+    0: begin
+      dma_axi_busy[f] = 1'b1;
+      dma_busy[f] = 1'b1;
+    end
+    1: mmio_busy[f] = 1'b1;
+    default: rx_busy[f] = 1'b1;
+  endcase
+  count = scrub_count[f];
+  cmd(OP_FAIL, f, 0, 0, ST_OK, $sformatf("%s: FAIL %0d", what, f));
+  for (int n = 0; n < 30; n++) begin
+    @(negedge clk);
+    if (scrub_req[f]) early++;
+  end
+  check(state_of(f) == IF_ERROR && if_fence[f] && early == 0 && scrub_count[f] == count,
+        $sformatf("%s: no scrub_req while held, %0d cycles high, %0d raised", what, early,
+                  scrub_count[f] - count));
+  @(negedge clk);
+  released = cycle;
+  dma_axi_busy[f] = 1'b0;
+  mmio_busy[f] = 1'b0;
+  rx_busy[f] = 1'b0;
+  expect_scrub_after(f, released, what);
+  scrub_by_hand(f, what);
+
+  // orphaned tags of the finished burst still hold UNLOCK
+  cmd_issue(OP_UNLOCK, f, 0, 0);
+  wait_cycles(20);
+  check(cmd_busy == (which == 0) && state_of(f) == (which == 0 ? IF_ERROR : UNLOCKED),
+        $sformatf("%s: UNLOCK busy %0d state %0d", what, cmd_busy, state_of(f)));
+  dma_busy[f] = 1'b0;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(f) == UNLOCKED && !if_fence[f] && scrub_count[f] == count + 1,
+        $sformatf("%s: UNLOCK status %0d state %0d fence %0d, %0d scrubs", what, st, state_of(f),
+                  if_fence[f], scrub_count[f] - count));
+  scrub_auto = 1'b1;
+endtask
+
+task automatic test_scrub_orphaned();
+  int count;
+  scrub_setup();
+
+  // orphaned tags: the scrub runs at once, UNLOCK waits for the tags
+  bind_lock(2, 1);
+  cmd(OP_START, 2, 0, 0, ST_OK, "orphaned: START 2");
+  scrub_auto = 1'b0;
+  @(negedge clk) dma_busy[2] = 1'b1;
+  count = scrub_count[2];
+  cmd(OP_FAIL, 2, 0, 0, ST_OK, "orphaned: FAIL 2 with read tags outstanding");
+  check(state_of(2) == IF_ERROR && if_fence[2], "orphaned: VF 2 in ERROR and fenced");
+  expect_scrub_after(2, fence_rise[2], "orphaned, FAIL");
+  scrub_by_hand(2, "orphaned, FAIL");
+  cmd_issue(OP_UNLOCK, 2, 0, 0);
+  wait_cycles(40);
+  check(cmd_busy && state_of(2) == IF_ERROR && if_fence[2] && if_wait[2] && !scrub_req[2],
+        "orphaned: UNLOCK waits in ERROR while the tags are orphaned");
+  apb_read(16'h0024, rd);
+  check(rd[0], "orphaned: CMD_STATUS busy during the UNLOCK wait");
+  dma_busy[2] = 1'b0;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(2) == UNLOCKED && !if_fence[2] && !if_bound[2],
+        "orphaned: UNLOCK 2 once the tags have retired");
+  check(scrub_count[2] == count + 1,
+        $sformatf("orphaned: %0d scrub requests for one fence", scrub_count[2] - count));
+
+  // same with the ERROR from a locked-field write
+  bind_lock(0, 1);
+  @(negedge clk) dma_busy[0] = 1'b1;
+  expect_write(0, R_DEVCTL2, 4'h1, 32'h0000_0009, ERROR, "orphaned: PF completion timeout");
+  check(state_of(0) == IF_ERROR && cause_of(0) == CAUSE_LOCKED_WR, "orphaned: PF in ERROR, cause 1");
+  expect_scrub_after(0, fence_rise[0], "orphaned, locked-field write");
+  scrub_by_hand(0, "orphaned, locked-field write");
+  cmd_issue(OP_UNLOCK, 0, 0, 0);
+  wait_cycles(40);
+  check(cmd_busy && state_of(0) == IF_ERROR, "orphaned: PF UNLOCK waits for the tags");
+  dma_busy[0] = 1'b0;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(0) == UNLOCKED, "orphaned: PF UNLOCK once the tags have retired");
+  scrub_auto = 1'b1;
+
+  // each condition of the scrub held in turn
+  scrub_held_case(3, 0, "open DMA burst");
+  scrub_held_case(3, 1, "open MMIO transaction");
+  scrub_held_case(3, 2, "purge under way");
+
+  // queued transmit TLPs delay UNLOCK and not the scrub
+  bind_lock(4, 1);
+  scrub_auto = 1'b0;
+  @(negedge clk) txq_busy[4] = 1'b1;
+  cmd(OP_FAIL, 4, 0, 0, ST_OK, "queued: FAIL 4 with TLPs queued");
+  expect_scrub_after(4, fence_rise[4], "queued TLPs");
+  scrub_by_hand(4, "queued TLPs");
+  cmd_issue(OP_UNLOCK, 4, 0, 0);
+  wait_cycles(40);
+  check(cmd_busy && state_of(4) == IF_ERROR, "queued: UNLOCK waits for the queue");
+  txq_busy[4] = 1'b0;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(4) == UNLOCKED, "queued: UNLOCK 4 once the queue is empty");
+
+  // STOP with reads outstanding: early scrub, STOP waits for the tags
+  bind_lock(5, 1);
+  cmd(OP_START, 5, 0, 0, ST_OK, "outstanding: START 5");
+  @(negedge clk) dma_busy[5] = 1'b1;
+  cmd_issue(OP_STOP, 5, 0, 0);
+  wait_scrub_req(5, 40);
+  check(if_fence[5] && state_of(5) == RUN, "outstanding: STOP fences VF 5");
+  expect_scrub_after(5, fence_rise[5], "STOP, reads outstanding");
+  scrub_by_hand(5, "STOP, reads outstanding");
+  wait_cycles(40);
+  check(cmd_busy && state_of(5) == RUN && if_fence[5], "outstanding: STOP waits for the tags");
+  dma_busy[5] = 1'b0;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(5) == UNLOCKED && !if_fence[5],
+        "outstanding: STOP 5 once the tags have retired");
+  scrub_auto = 1'b1;
+endtask
+
+// --------------------------------------------------------------------------
+// Function-level reset of an unlocked function with orphaned tags
+// --------------------------------------------------------------------------
+task automatic test_flr_orphaned();
+  int resets, count;
+  longint released;
+  setup_function(3);
+  scrub_auto = 1'b0;
+  @(negedge clk) dma_busy[3] = 1'b1;
+  resets = func_reset_count;
+  count  = scrub_count[3];
+  expect_write(3, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "FLR orphaned: VF 3 Initiate FLR");
+  check(if_fence[3] && state_of(3) == UNLOCKED, "FLR orphaned: VF 3 fenced");
+  expect_scrub_after(3, fence_rise[3], "FLR orphaned");
+  scrub_by_hand(3, "FLR orphaned");
+  wait_cycles(40);
+  check(if_fence[3] && cfg_bm_en[3] && func_reset_count == resets,
+        "FLR orphaned: reset waits for the tags after the scrub");
+  dma_busy[3] = 1'b0;
+  wait_fence_down(3, 40);
+  check(!if_fence[3] && !cfg_bm_en[3] && func_reset_count == resets + 1 && func_reset_last == 3,
+        "FLR orphaned: reset finishes once the tags have retired");
+  check(scrub_count[3] == count + 1,
+        $sformatf("FLR orphaned: %0d scrub requests for one reset", scrub_count[3] - count));
+  expect_read(3, R_DEVCTL, 32'h0000_FFFF, DEVCTL_DEFAULT, "FLR orphaned: Device Control reset");
+
+  // an open burst holds the scrub of the reset
+  setup_function(3);
+  resets = func_reset_count;
+  @(negedge clk);
+  dma_axi_busy[3] = 1'b1;
+  dma_busy[3] = 1'b1;
+  expect_write(3, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "FLR burst: VF 3 Initiate FLR");
+  wait_cycles(30);
+  check(if_fence[3] && !scrub_req[3] && func_reset_count == resets,
+        "FLR burst: no scrub while the burst is open");
+  @(negedge clk);
+  released = cycle;
+  dma_axi_busy[3] = 1'b0;
+  expect_scrub_after(3, released, "FLR burst");
+  scrub_by_hand(3, "FLR burst");
+  wait_cycles(20);
+  check(if_fence[3] && func_reset_count == resets, "FLR burst: reset waits for the tags");
+  dma_busy[3] = 1'b0;
+  wait_fence_down(3, 40);
+  check(!if_fence[3] && func_reset_count == resets + 1, "FLR burst: reset finishes");
+  scrub_auto = 1'b1;
+endtask
+
+// --------------------------------------------------------------------------
+// Fence dropped and raised again while scrub_ack is still high
+// --------------------------------------------------------------------------
+// Holds scrub_ack of f high after the request has fallen
+task automatic scrub_hold_ack(input int f, input string what);
+  int n = 0;
+  wait_scrub_req(f, 40);
+  check(scrub_req[f], $sformatf("%s: first scrub_req", what));
+  @(negedge clk) scrub_ack[f] = 1'b1;
+  while (scrub_req[f] && n < 4) begin
+    @(negedge clk);
+    n++;
+  end
+  check(!scrub_req[f], $sformatf("%s: request falls, acknowledge held", what));
+endtask
+
+// Fence of f watched for cycles, cycles with it down counted
+task automatic count_fence_down(input int f, input int cycles, output int down);
+  down = 0;
+  for (int n = 0; n < cycles; n++) begin
+    @(negedge clk);
+    if (!if_fence[f]) down++;
+  end
+endtask
+
+// Initiate FLR of f, with scrub_ack of f released early (before the write
+// reaches the filter) or late (in the cycle after a new fence is seen)
+task automatic flr_release_ack(input int f, input bit late, input string what,
+                               output bit renewed);
+  longint start;
+  start = cycle;
+  fork
+    expect_write(f, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, $sformatf("%s: Initiate FLR", what));
+    begin
+      int n = 0;
+      if (late) begin
+        while (!(if_fence[f] && !fence_last[f]) && n < 20) begin
+          @(negedge clk);
+          n++;
+        end
+      end
+      scrub_ack[f] = 1'b0;
+    end
+  join
+  @(negedge clk);
+  renewed = fence_rise[f] >= start;
+endtask
+
+// A fence that rose anew needs a request of its own before the reset ends
+task automatic expect_new_scrub(input int f, input string what);
+  longint rise;
+  rise = fence_rise[f];
+  wait_scrub_req(f, 16);
+  check(scrub_req[f] && scrub_rise[f] > rise, $sformatf(
+        "%s: new scrub_req for the new fence (req %0d, last rise %0d, fence %0d, fence now %0d)",
+        what, scrub_req[f], scrub_rise[f], rise, if_fence[f]));
+  if (scrub_req[f]) begin
+    check(if_fence[f], $sformatf("%s: fence up while the new scrub is requested", what));
+    scrub_by_hand(f, what);
+  end
+endtask
+
+task automatic test_scrub_probe();
+  int down, resets;
+  bit renewed;
+
+  // VF Enable cleared under the open scrub of a VF reset
+  scrub_auto = 1'b0;
+  expect_write(3, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "probe clear: VF 3 Initiate FLR");
+  scrub_hold_ack(3, "probe clear");
+  count_fence_down(3, 10, down);
+  check(down == 0, "probe clear: reset waits for scrub_ack to fall");
+  expect_write(0, R_SRIOV_CTRL, 4'h1, 32'h0000_0018, ALLOW, "probe clear: VF Enable clear");
+  count_fence_down(3, 20, down);
+  check(down == 0, $sformatf("probe clear: VF 3 fence down %0d cycles under its open scrub", down));
+  expect_write(0, R_SRIOV_CTRL, 4'h1, 32'h0000_0019, ALLOW, "probe clear: VF Enable again");
+  flr_release_ack(3, 1'b1, "probe clear", renewed);
+  if (renewed) expect_new_scrub(3, "probe clear");
+  wait_fence_down(3, 60);
+  check(!if_fence[3], "probe clear: VF 3 reset finished");
+
+  // link_reset under the open scrub of a VF reset
+  setup_function(3);
+  expect_write(3, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "probe link: VF 3 Initiate FLR");
+  scrub_hold_ack(3, "probe link");
+  @(negedge clk) link_reset = 1'b1;
+  @(negedge clk) link_reset = 1'b0;
+  count_fence_down(3, 20, down);
+  check(down == 0, $sformatf("probe link: VF 3 fence down %0d cycles under its open scrub", down));
+  expect_write(0, R_CMD, 4'h3, 32'h0000_0006, ALLOW, "probe link: bus capture");
+  expect_write(0, R_NUMVF, 4'h3, 32'h0000_0007, ALLOW, "probe link: NumVFs 7");
+  expect_write(0, R_SRIOV_CTRL, 4'h1, 32'h0000_0019, ALLOW, "probe link: VF Enable");
+  flr_release_ack(3, 1'b0, "probe link", renewed);
+  if (renewed) expect_new_scrub(3, "probe link");
+  wait_fence_down(3, 60);
+  check(!if_fence[3], "probe link: VF 3 reset finished");
+
+  // PF reset under the open scrub of a VF reset, the PF answered by the responder
+  stream_on(1);
+  setup_function(3);
+  expect_write(3, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "probe PF: VF 3 Initiate FLR");
+  scrub_hold_ack(3, "probe PF");
+  scrub_auto_mask[0] = 1'b1;
+  expect_write(0, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "probe PF: PF Initiate FLR");
+  count_fence_down(3, FUNC_N * 2 + 40, down);
+  check(down == 0, $sformatf("probe PF: VF 3 fence down %0d cycles under its open scrub", down));
+  wait_fence_down(0, 60);
+  check(!if_fence[0], "probe PF: PF reset finished");
+  scrub_auto_mask[0] = 1'b0;
+  expect_write(0, R_NUMVF, 4'h3, 32'h0000_0007, ALLOW, "probe PF: NumVFs 7");
+  expect_write(0, R_SRIOV_CTRL, 4'h1, 32'h0000_0019, ALLOW, "probe PF: VF Enable");
+  flr_release_ack(3, 1'b1, "probe PF", renewed);
+  if (renewed) expect_new_scrub(3, "probe PF");
+  wait_fence_down(3, 60);
+  check(!if_fence[3], "probe PF: VF 3 reset finished");
+
+  // a second reset offered around the end of the first one's scrub, by
+  // offset cycles before (negative) or after the release of scrub_ack
+  for (int offset = -12; offset <= 4; offset++) begin
+    string what;
+    int scrubs;
+    what = $sformatf("probe second reset, offset %0d", offset);
+    expect_write(3, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, $sformatf("%s: first", what));
+    scrub_hold_ack(3, what);
+    resets = func_reset_count;
+    scrubs = scrub_done[3];
+    fork
+      begin
+        wait_cycles(offset > 0 ? offset : 0);
+        scrub_ack[3] = 1'b0;
+        scrub_auto_mask[3] = 1'b1;
+      end
+      begin
+        wait_cycles(offset < 0 ? -offset : 0);
+        expect_write(3, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, $sformatf("%s: second", what));
+      end
+    join
+    wait_fence_down(3, 80);
+    scrub_auto_mask[3] = 1'b0;
+    check(!if_fence[3] && func_reset_count > resets &&
+              func_reset_count - resets <= scrub_done[3] - scrubs,
+          $sformatf("%s: fence %0d, %0d resets after %0d scrubs", what, if_fence[3],
+                    func_reset_count - resets, scrub_done[3] - scrubs));
+  end
+
+  // STOP cut short by Initiate FLR of the locked VF, then by link_reset
+  for (int cut = 0; cut < 2; cut++) begin
+    string what;
+    what = cut == 0 ? "probe STOP, FLR" : "probe STOP, link_reset";
+    bind_lock(3, 1);
+    cmd(OP_START, 3, 0, 0, ST_OK, $sformatf("%s: START 3", what));
+    @(negedge clk) txq_busy[3] = 1'b1;
+    cmd_issue(OP_STOP, 3, 0, 0);
+    scrub_hold_ack(3, what);
+    if (cut == 0) begin
+      expect_write(3, R_DEVCTL, 4'h2, 32'h0000_A900, ERROR, $sformatf("%s: Initiate FLR", what));
+    end else begin
+      @(negedge clk) link_reset = 1'b1;
+      @(negedge clk) link_reset = 1'b0;
+    end
+    cmd_wait(st);
+    check(st == ST_BAD_STATE && state_of(3) == IF_ERROR &&
+              cause_of(3) == (cut == 0 ? CAUSE_FLR : CAUSE_LINK),
+          $sformatf("%s: STOP ended by ERROR, status %0d cause %0d", what, st, cause_of(3)));
+    count_fence_down(3, 20, down);
+    check(down == 0 && if_fence[3], $sformatf("%s: fence kept from STOP into ERROR", what));
+    @(negedge clk) scrub_ack[3] = 1'b0;
+    txq_busy[3] = 1'b0;
+    scrub_auto = 1'b1;
+    cmd(OP_UNLOCK, 3, 0, 0, ST_OK, $sformatf("%s: UNLOCK 3", what));
+    check(state_of(3) == UNLOCKED && !if_fence[3], $sformatf("%s: VF 3 unlocked", what));
+    scrub_auto = 1'b0;
+    if (cut == 1) begin
+      expect_write(0, R_CMD, 4'h3, 32'h0000_0006, ALLOW, "probe STOP: bus capture");
+      expect_write(0, R_NUMVF, 4'h3, 32'h0000_0007, ALLOW, "probe STOP: NumVFs 7");
+      expect_write(0, R_SRIOV_CTRL, 4'h1, 32'h0000_0019, ALLOW, "probe STOP: VF Enable");
+      stream_on(1);
+    end
+  end
+
+  // scrub_ack held across rst, released after the next fence and then before it
+  bind_lock(0, 1);
+  cmd(OP_FAIL, 0, 0, 0, ST_OK, "probe rst: FAIL 0");
+  for (int late = 1; late >= 0; late--) begin
+    string what;
+    what = late != 0 ? "probe rst, late release" : "probe rst, early release";
+    scrub_hold_ack(0, what);
+    reset_all();
+    check(scrub_ack[0] && !if_fence[0], $sformatf("%s: fence down, scrub_ack held", what));
+    expect_write(0, R_CMD, 4'h3, 32'h0000_0006, ALLOW, $sformatf("%s: bus capture", what));
+    resets = func_reset_count;
+    flr_release_ack(0, late[0], what, renewed);
+    check(renewed, $sformatf("%s: PF fenced by its reset", what));
+    expect_new_scrub(0, what);
+    wait_fence_down(0, FUNC_N * 2 + 40);
+    check(!if_fence[0] && func_reset_count == resets + 1, $sformatf("%s: PF reset finished", what));
+    if (late != 0) begin
+      expect_write(0, R_DEVCTL, 4'h2, 32'h0000_A900, ALLOW, "probe rst: PF Initiate FLR");
+    end
+  end
+  scrub_auto = 1'b1;
+endtask
+
 initial begin
   for (int f = 0; f < FUNC_N; f++) error_cycle[f] = -1;
   reset_all();
@@ -1413,6 +1891,9 @@ initial begin
   test_snapshot_after_reset();
   test_lock_race();
   test_scrub_reset();
+  test_scrub_orphaned();
+  test_flr_orphaned();
+  test_scrub_probe();
   $display("RESULT: %s %0d passed, %0d failed", NAME, npass, nfail);
   if (nfail != 0) $fatal(1, "%0d checks failed", nfail);
   $finish;
