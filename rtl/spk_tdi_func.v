@@ -355,7 +355,7 @@ module spk_tdi_func #(
       // four-phase scrub handshake
       case (scrub_reg[f*2+:2])
         SC_IDLE: begin
-          if (fence_reg[f] && scrub_count_reg[f*2+:2] == SETTLE_LAST) begin
+          if (fence_reg[f] && scrub_count_reg[f*2+:2] == SETTLE_LAST && !scrub_ack[f]) begin
             scrub_next[f*2+:2] = SC_REQ;
           end
         end

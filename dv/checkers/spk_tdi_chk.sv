@@ -123,8 +123,9 @@ module spk_tdi_chk #(
         else if (scrub_clear[g] && if_rx_block[g] && if_dma_block[g]) settled_reg <= 1'b1;
       end
 
-      // Cycles in a row with the fence up and nothing that the scrub waits
-      // for, and whether a request has been raised since the fence rose
+      // Cycles in a row with the fence up, the acknowledge low and nothing
+      // that the scrub waits for, and whether a request has been raised
+      // since the fence rose
       logic [2:0] clear_count;
       logic       scrub_seen;
       always @(posedge clk) begin
@@ -132,7 +133,8 @@ module spk_tdi_chk #(
           clear_count <= '0;
           scrub_seen  <= 1'b0;
         end else begin
-          if (!(scrub_clear[g] && if_rx_block[g] && if_dma_block[g])) clear_count <= '0;
+          if (!(scrub_clear[g] && if_rx_block[g] && if_dma_block[g] && !scrub_ack[g]))
+            clear_count <= '0;
           else if (clear_count != 3'd7) clear_count <= clear_count + 3'd1;
           if (scrub_req[g]) scrub_seen <= 1'b1;
         end
