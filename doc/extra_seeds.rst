@@ -457,3 +457,88 @@ Seed   Test                Build    Cycles     Result
 7309   top-random-small    small    103,246    pass
 7315   top-random-small    small    104,468    pass
 =====  ==================  =======  =========  ======
+
+10 Scrub request without orphaned read tags
+===========================================
+
+10.1 Runs
+---------
+
+Once ``scrub_req`` rose as soon as the fence is up, the purge is done and no
+AXI transaction of the function is open (section 6.3), without waiting for
+the orphaned read tags of the function, the random test of the whole block
+was run on 24 more seeds. Row n holds seed 7020 + n of top-random-block in
+the large build and seed 8020 + n of top-random-block-small in the small
+build, with the arguments of section 1 and the limits of section 7. Both
+simulators were built from the RTL and testbench of that change, and every
+run used this release's model, unchanged.
+
+The table below gives every run, with the cycle count printed at its end.
+
+====  ==================  ======================
+n     top-random-block    top-random-block-small
+====  ==================  ======================
+01    386,435 pass        212,726 fail
+02    383,302 pass        212,162 pass
+03    377,814 pass        210,867 pass
+04    519,227 pass        212,286 pass
+05    391,143 pass        210,812 pass
+06    378,095 pass        215,616 fail
+07    387,741 pass        215,570 pass
+08    397,458 pass        216,736 pass
+09                        209,067 pass
+10                        212,585 pass
+11                        210,523 pass
+12                        217,009 pass
+13                        350,589 pass
+14                        216,466 pass
+15                        213,942 pass
+16                        217,094 pass
+====  ==================  ======================
+
+Of the 24 runs, 22 passed. No run failed an assertion, so ``a_scrub_rise``
+and ``a_scrub_due`` held in every run, and IRQ_STATUS bit 5 matched the
+model at the end of every epoch. Seeds 8021 and 8026 fail on two faults of
+the model, given below, and neither comes from the scrub. The model is not
+changed, so both seeds fail until it is.
+
+10.2 Seed 8021
+--------------
+
+In epoch 4 a completion of function 6 with a bad tag on stream 0 was queued
+at cycle 15,631, and its last beat was taken at ``s_rx`` at cycle 15,651.
+The ``link_reset`` of the epoch rose at cycle 15,669, 18 cycles later. At
+the end of the epoch IF_STATUS of functions 1, 6 and 11, the functions of
+stream 0, read 0x0004400B (ERROR with cause 4) where the model expected
+0x0003000B (ERROR with cause 3), and IRQ_STATUS bit 4 was clear where the
+model expected it set.
+
+A stream TLP gets its verdict up to 20 cycles after the receive stream
+engine takes its last beat in the small build (section 12.1), and
+``link_reset`` discards the verdicts not yet given (section 11.2). The stream
+therefore never failed, and ``link_reset`` sent its functions to ERROR with
+its own cause. The design was right and the model was wrong. The model
+takes back the outcome of a TLP at ``link_reset`` only when its last beat
+has not been taken, and must also leave free the stream failure and the
+ERROR entries of a TLP whose verdict may still be pending.
+
+10.3 Seed 8026
+--------------
+
+In epoch 61 a completion of function 11 with a bad tag on stream 0 was
+queued at cycle 204,327, and its last beat was taken at cycle 204,353, so
+stream 0 failed and function 11 went to ERROR. An MMIO read of function 11
+was taken on AR at cycle 204,366, and the MMIO slave answered it with
+DECERR on the last beat of its burst. The model logged
+PCI_ERR_UNC_UNSUP for that read when its AR was taken. The log of function
+11 was read back at the end of epoch 62 (cycle 210,279), once stream 0 was
+up again, and showed 0x10008000 (IDE check and completer abort), where the
+model expected 0x10100000 (IDE check and unsupported request) with
+0x00018000 free.
+
+MMIO read data that returns after the fence becomes a CA completion
+(section 6.3), so a DECERR that arrives once the function is fenced sends
+CA and logs PCI_ERR_UNC_COMP_ABORT, and no UR is sent (section 8.5). The
+design was right and the model was wrong. The model must leave the UR of a
+read error free, and allow the CA, when the function may be fenced before
+the R beats return.
