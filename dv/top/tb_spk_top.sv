@@ -735,6 +735,7 @@ module tb;
   `include "spk_tb_tests_resets.svh"
   `include "spk_tb_tests_status.svh"
   `include "spk_tb_tests_corner.svh"
+  `include "spk_tb_tests_scrub.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -760,6 +761,7 @@ module tb;
   localparam int GROUP_RESETS   = 14;
   localparam int GROUP_STATUS   = 15;
   localparam int GROUP_CORNER   = 16;
+  localparam int GROUP_SCRUB    = 17;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
@@ -767,6 +769,7 @@ module tb;
     if (resets_test(name)) return GROUP_RESETS;
     if (status_test(name)) return GROUP_STATUS;
     if (corner_test(name)) return GROUP_CORNER;
+    if (scrub_test(name)) return GROUP_SCRUB;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
           "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
@@ -915,6 +918,10 @@ module tb;
       GROUP_CORNER:
         fork
           run_test_corner(test_name);
+        join
+      GROUP_SCRUB:
+        fork
+          run_test_scrub(test_name);
         join
       // The other fence tests, and any name that no group takes
       default:

@@ -23,7 +23,7 @@ TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh 
                 $(TOP_DIR)/spk_tb_tests_cpl.svh $(TOP_DIR)/spk_tb_tests_cpl_end.svh \
                 $(TOP_DIR)/spk_tb_tests_random_logs.svh $(TOP_DIR)/spk_tb_tests_resets.svh \
                 $(TOP_DIR)/spk_tb_tests_status.svh \
-                $(TOP_DIR)/spk_tb_tests_corner.svh
+                $(TOP_DIR)/spk_tb_tests_corner.svh $(TOP_DIR)/spk_tb_tests_scrub.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -254,6 +254,12 @@ TOP_CASES += \
     top-stream-frame-small:small:96:160000 \
     top-cpl-end-held:large:97:60000 \
     top-cpl-end-held-small:small:98:60000
+
+# Scrub of a function whose read tags a fence orphaned, with the R beats and
+# m_tx free or held
+TOP_CASES += \
+    top-scrub-orphaned:large:113:400000 \
+    top-scrub-orphaned-small:small:114:400000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
