@@ -860,8 +860,9 @@ their read found the fault below.
 =========================================
 
 Release 1.0 was checked against the interface specification from its ports
-and registers. The faults below were found. Rows 6 to 8 changed the
-microarchitecture, and the specification gives each new rule.
+and registers. The faults below were found, the last of them by the random
+test of the whole block. Rows 6 to 8 and 11 changed the microarchitecture,
+and the specification gives each new rule.
 
 .. list-table::
    :header-rows: 1
@@ -961,3 +962,17 @@ microarchitecture, and the specification gives each new rule.
      - ``make -n -W rtl/spk_aes_sbox.v build/pnr/<layout>/synth/status``,
        run for each layout, remakes the synthesis of both key stores and both
        GCMs and of no unit
+   * - 11
+     - A function sent to ERROR with read tags orphaned raised ``scrub_req``
+       only once those tags retired, because the scrub waited for the whole
+       quiescence of section 6.2. The scrub then ended up to a completion
+       timeout late, during the UNLOCK wait.
+     - medium
+     - The DMA unit reports its open AXI bursts apart from its tags, and the
+       scrub counts its own settle over the purge and both AXI ports with
+       the fence up (specification section 6.3). Checker assertion
+       ``a_scrub_due`` bounds the request.
+     - ``make test-top-scrub-orphaned`` in both builds,
+       ``make test-top-random-block-small-1``, ``make test-cfg_tdi``
+       (orphaned tags, STOP beside the drain), ``make test-dma``
+       (``fence_ends_bursts_before_tags``)

@@ -1048,7 +1048,10 @@ of the function still leave, on its stream when it is bound. On STOP the
 queued TLPs drain normally.
 
 Once the fence is up, the purge is done and the function has no unfinished
-AXI transaction, ``scrub_req`` is raised. The fence is lowered only when the
+AXI transaction, ``scrub_req`` is raised. Queued transmit TLPs and orphaned
+read tags do not delay it, because an orphaned tag can wait for a completion
+timeout and the hold period after it, and the accelerator state must not
+outlive the fence by that long. The fence is lowered only when the
 function leaves ERROR or when the function-level reset or STOP has finished.
 A function-level reset of an unlocked function finishes without firmware once
 the function is quiescent and its scrub is done. IRQ_STATUS bit 5 is set at

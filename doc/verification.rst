@@ -124,6 +124,9 @@ top-lock-beat                                  Locked-field write beside a trust
 top-tag-fail                                   Tag failure on the third of four completions
 top-flr-reassign                               FLR with reads outstanding, function reassigned
 top-fence-write, top-fence-*                   Fences, scrub, discard and reset under traffic
+top-scrub-orphaned, top-scrub-orphaned-small   Scrub of a function sent to ERROR with its reads orphaned,
+                                               raised once its R beats have left and before the held
+                                               completions, then UNLOCK waiting for those completions
 top-cpl-split                                  Read completion boundary, the rest of a failed read and
                                                the reuse of its tag
 top-cpl-status-edge                            UR, CA, CRS and poisoned completions off the bytes or the
@@ -581,14 +584,15 @@ Function 0 is the PF and every other function is a VF.
 
 The cover points of this group are listed below.
 
-===============  ===================================================  ===========================================================
-Cover point      Event                                                Tests that hit it
-===============  ===================================================  ===========================================================
-c_scrub_req_pf   ``scrub_req`` of the PF rises                        top-review
-c_scrub_done_pf  ``scrub_ack`` of the PF falls, which ends its scrub  top-review
-c_scrub_req_vf   ``scrub_req`` of a VF rises                          top-perf-events, top-fence-teardown, top-review and 15 more
-c_scrub_done_vf  ``scrub_ack`` of a VF falls                          top-perf-events, top-review, top-fence-teardown and 15 more
-===============  ===================================================  ===========================================================
+=================  ================================================================  ===========================================================
+Cover point        Event                                                             Tests that hit it
+=================  ================================================================  ===========================================================
+c_scrub_req_pf     ``scrub_req`` of the PF rises                                     top-review
+c_scrub_done_pf    ``scrub_ack`` of the PF falls, which ends its scrub               top-review
+c_scrub_req_vf     ``scrub_req`` of a VF rises                                       top-perf-events, top-fence-teardown, top-review and 15 more
+c_scrub_done_vf    ``scrub_ack`` of a VF falls                                       top-perf-events, top-review, top-fence-teardown and 15 more
+c_scrub_tags_open  ``scrub_req`` rises while read tags of its function are orphaned  top-scrub-orphaned, top-scrub-orphaned-small
+=================  ================================================================  ===========================================================
 
 5.6 Interfaces, commands and streams
 ------------------------------------
