@@ -111,7 +111,7 @@ unless the small build is named.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Unit tests, both builds | every unit test passes | all pass | `make test` |
-| Top-level tests | 111 top-level test targets, both builds and both simulators; all pass except test-top-random-block-small-1, listed under known issues, and the receive idle result of test-top-perf-posted | all pass | `make test` |
+| Top-level tests | 113 top-level test targets, both builds and both simulators; all pass except the receive idle result of test-top-perf-posted, listed under known issues | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
 | Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
@@ -153,12 +153,14 @@ first path of the layout estimate, which is the path the slack belongs to.
 Synthesis trades spare time for area, so most figures sit just above
 +100 ps.
 
-Every figure of the table was measured on this release's final RTL. Every
-unit and the top meet the target. spk_msix_err, spk_cfg and spk_key_store
-sit closest to it, at +102 and +103 ps. spk_top's worst path runs from the
-write pointer of the transmit engine's output FIFO to the register copy of
-the queue head that the fence decision reads (design review section 5, row
-16). `make synth-top` took 210 s on a loaded machine.
+spk_dma, spk_tdi and spk_top were synthesized on the final RTL. The RTL
+of every other unit is the same as when its figure was measured. Every unit
+and the top meet the target. spk_msix_err, spk_cfg and spk_key_store sit
+closest to it, at +102 and +103 ps. spk_top's worst path runs from the write
+pointer of the transmit engine's output FIFO to its bypass register, beside
+the register copy of the queue head that the fence decision reads (design
+review section 5, row 16). `make synth-top` took 308 s on a loaded
+machine.
 
 The figures of each unit and of the top are listed below.
 
@@ -170,14 +172,14 @@ The figures of each unit and of the top are listed below.
 | spk_rx_router | +143 | 19,368 | 0 | PF BAR0 input to the header register of the input stage | `make synth-spk_rx_router` |
 | spk_rx_stream | +132 | 111,314 | 42 | start flag input to the open tag of the beat decode | `make synth-spk_rx_stream` |
 | spk_tx_stream | +167 | 110,537 | 26 | output FIFO write pointer to the register copy of the queue head | `make synth-spk_tx_stream` |
-| spk_dma | +109 | 93,540 | 16 | completion lookup tag input to the next lower address of a tag | `make synth-spk_dma` |
+| spk_dma | +133 | 93,314 | 16 | completion verdict tag input to the R FIFO count of the release logic | `make synth-spk_dma` |
 | spk_mmio | +135 | 28,067 | 0 | fence input to the read queue head | `make synth-spk_mmio` |
 | spk_cfg | +103 | 15,731 | 1 | write data through the write filter to the write decision, port to port | `make synth-spk_cfg` |
-| spk_tdi | +354 | 11,156 | 0 | function reset ready input to the error event register | `make synth-spk_tdi` |
+| spk_tdi | +358 | 11,685 | 0 | stream active register to the quiescence settle count | `make synth-spk_tdi` |
 | spk_apb | +629 | 2,339 | 0 | APB address to the key counter register | `make synth-spk_apb` |
 | spk_msix_err | +102 | 100,145 | 12 | NumVFs input to the write pointer of the message queue | `make synth-spk_msix_err` |
 | spk_doe | +1,059 | 912 | 8 | firmware address to the read mailbox RAM address | `make synth-spk_doe` |
-| spk_top, large build | +162 | 1,954,099 | 289 | transmit output FIFO write pointer to the register copy of the queue head | `make synth-top` |
+| spk_top, large build | +166 | 1,954,450 | 289 | transmit output FIFO write pointer to its bypass register | `make synth-top` |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
@@ -205,31 +207,31 @@ glue, 101 cells, is synthesized with every unit and block as a box and
 proved equal to its RTL, and is not laid out. The layout constraints time
 the ports against a virtual copy of the clock that follows the clock tree's
 arrival at the registers, with separate minimum and maximum delays on every
-port. Every layout below was run on this release's final RTL, at two to four
-threads each, several at a time on a shared machine, after which `make pnr`
-laid out the units again at the cores that nproc reports, ran the
-gate-level checks and passed. The
-layout time is that of the router's flow alone.
+port. Every layout below was made by `make pnr` on the final RTL, one at a
+time at five threads on a shared machine, and `make pnr` then ran the
+gate-level checks and passed. A change of the ports of one unit renames the
+boxes of every unit in the glue, so every unit layout is made again after
+it. The layout time is that of the router's flow alone.
 
 The layouts and their figures are listed below.
 
 | Layout | Cells (repair buffers) | Macros | Area (µm², utilisation) | Routed, DRC | WC setup / hold (ps) | BC setup / hold (ps) | Equivalence | Layout time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| spk_key_store, large build | 109,975 (48,012) | 92 | 45,269 in a 133,708 core (33.9%) | yes, 0 | +255.3 / +40.8 | +647.5 / +9.3 | equal | 455 s | `make pnr-key_store` |
-| spk_gcm, small build, transmit | 680,693 (140,663) | 46 | 80,891 in a 145,777 core (55.5%) | yes, 0 | +149.5 / +40.3 | +514.6 / +9.6 | equal, unit by unit | 2,847 s | `make pnr-gcm` |
-| spk_gcm, small build, receive | 702,163 (162,039) | 46 | 82,622 in a 145,777 core (56.7%) | yes, 0 | +111.6 / +29.8 | +514.2 / +6.8 | equal, unit by unit | 875 s | `make pnr-gcm_rx` |
-| spk_key_store, small build | 104,364 (43,751) | 138 | 20,775 in a 80,094 core (25.9%) | yes, 0 | +156.7 / +57.4 | +562.7 / +4.2 | equal | 231 s | `make pnr-key_store_small` |
-| spk_rx_parser, small build | 12,248 (7,045) | 0 | 1,343 in a 2,986 core (45.0%) | yes, 0 | +473.8 / +36.6 | +1,004.9 / +16.8 | equal | 34 s | `make pnr-rx_parser` |
-| spk_rx_router, small build | 23,953 (14,223) | 0 | 2,763 in a 5,843 core (47.3%) | yes, 0 | +173.1 / +32.4 | +667.9 / +19.2 | equal | 48 s | `make pnr-rx_router` |
-| spk_rx_stream, small build | 171,162 (86,343) | 31 | 25,139 in a 166,506 core (15.1%) | yes, 0 | +157.8 / +27.2 | +615.6 / +6.2 | equal | 253 s | `make pnr-rx_stream` |
-| spk_tx_stream, small build | 169,693 (82,940) | 14 | 27,778 in a 79,335 core (35.0%) | yes, 0 | +31.3 / +26.2 | +530.0 / +14.8 | equal | 180 s | `make pnr-tx_stream` |
-| spk_dma, small build | 68,590 (35,089) | 20 | 14,547 in a 44,409 core (32.8%) | yes, 0 | +77.1 / +24.9 | +564.1 / +13.3 | equal | 142 s | `make pnr-dma` |
-| spk_mmio, small build | 50,840 (25,649) | 0 | 5,967 in a 14,651 core (40.7%) | yes, 0 | +316.4 / +29.2 | +716.4 / +17.6 | equal | 94 s | `make pnr-mmio` |
-| spk_cfg, small build | 11,280 (4,960) | 1 | 2,803 in a 9,359 core (30.0%) | yes, 0 | +266.8 / +83.5 | +708.9 / +14.6 | equal | 41 s | `make pnr-cfg` |
-| spk_tdi, small build | 3,680 (1,097) | 0 | 406 in a 1,215 core (33.4%) | yes, 0 | +795.0 / +41.9 | +979.7 / +17.6 | equal | 33 s | `make pnr-tdi` |
-| spk_apb, small build | 4,503 (2,658) | 0 | 487 in a 1,024 core (47.6%) | yes, 0 | +759.4 / +31.7 | +961.2 / +18.6 | equal | 32 s | `make pnr-apb` |
-| spk_msix_err, small build | 45,890 (16,961) | 3 | 6,654 in a 20,346 core (32.7%) | yes, 0 | +412.9 / +30.1 | +795.4 / +18.1 | equal | 127 s | `make pnr-msix_err` |
-| spk_doe, small build | 2,148 (1,191) | 8 | 3,132 in a 11,728 core (26.7%) | yes, 0 | +667.4 / +32.6 | +1,116.7 / +15.5 | equal | 30 s | `make pnr-doe` |
+| spk_key_store, large build | 109,975 (48,012) | 92 | 45,269 in a 133,708 core (33.9%) | yes, 0 | +255.3 / +40.8 | +647.5 / +9.3 | equal | 245 s | `make pnr-key_store` |
+| spk_gcm, small build, transmit | 680,693 (140,663) | 46 | 80,891 in a 145,777 core (55.5%) | yes, 0 | +149.5 / +40.3 | +514.6 / +9.6 | equal, unit by unit | 1,513 s | `make pnr-gcm` |
+| spk_gcm, small build, receive | 702,163 (162,039) | 46 | 82,622 in a 145,777 core (56.7%) | yes, 0 | +111.6 / +29.8 | +514.2 / +6.8 | equal, unit by unit | 1,848 s | `make pnr-gcm_rx` |
+| spk_key_store, small build | 104,364 (43,751) | 138 | 20,775 in a 80,094 core (25.9%) | yes, 0 | +156.7 / +57.4 | +562.7 / +4.2 | equal | 464 s | `make pnr-key_store_small` |
+| spk_rx_parser, small build | 12,248 (7,045) | 0 | 1,343 in a 2,986 core (45.0%) | yes, 0 | +473.8 / +36.6 | +1,004.9 / +16.8 | equal | 67 s | `make pnr-rx_parser` |
+| spk_rx_router, small build | 23,953 (14,223) | 0 | 2,763 in a 5,843 core (47.3%) | yes, 0 | +173.1 / +32.4 | +667.9 / +19.2 | equal | 134 s | `make pnr-rx_router` |
+| spk_rx_stream, small build | 171,162 (86,343) | 31 | 25,139 in a 166,506 core (15.1%) | yes, 0 | +157.8 / +27.2 | +615.6 / +6.2 | equal | 374 s | `make pnr-rx_stream` |
+| spk_tx_stream, small build | 169,693 (82,940) | 14 | 27,778 in a 79,335 core (35.0%) | yes, 0 | +31.3 / +26.2 | +530.0 / +14.8 | equal | 429 s | `make pnr-tx_stream` |
+| spk_dma, small build | 69,157 (35,983) | 20 | 14,427 in a 44,478 core (32.4%) | yes, 0 | +130.9 / +24.4 | +602.5 / +16.2 | equal | 227 s | `make pnr-dma` |
+| spk_mmio, small build | 50,840 (25,649) | 0 | 5,967 in a 14,651 core (40.7%) | yes, 0 | +316.4 / +29.2 | +716.4 / +17.6 | equal | 149 s | `make pnr-mmio` |
+| spk_cfg, small build | 11,280 (4,960) | 1 | 2,803 in a 9,359 core (30.0%) | yes, 0 | +266.8 / +83.5 | +708.9 / +14.6 | equal | 89 s | `make pnr-cfg` |
+| spk_tdi, small build | 4,018 (1,292) | 0 | 442 in a 1,280 core (34.6%) | yes, 0 | +707.1 / +34.1 | +941.2 / +18.0 | equal | 59 s | `make pnr-tdi` |
+| spk_apb, small build | 4,503 (2,658) | 0 | 487 in a 1,024 core (47.6%) | yes, 0 | +759.4 / +31.7 | +961.2 / +18.6 | equal | 54 s | `make pnr-apb` |
+| spk_msix_err, small build | 45,890 (16,961) | 3 | 6,654 in a 20,346 core (32.7%) | yes, 0 | +412.9 / +30.1 | +795.4 / +18.1 | equal | 150 s | `make pnr-msix_err` |
+| spk_doe, small build | 2,148 (1,191) | 8 | 3,132 in a 11,728 core (26.7%) | yes, 0 | +667.4 / +32.6 | +1,116.7 / +15.5 | equal | 43 s | `make pnr-doe` |
 
 The gate-level checks run the netlists that were laid out, joined by the
 glue netlist of the small top, in the event simulator from unknown register
@@ -237,7 +239,7 @@ values, with the platform's cell models and the RAM macro models.
 
 | Check | Netlist | Result | Measured by |
 |---|---|---|---|
-| top-stream-small sequence, seed 14 | glue of the small top (101 cells) with the netlists of the 11 units, GCMs and key store as RTL | 5,950 checks passed, 0 failed, in 3,533 cycles | `make test-top-stream-gate` |
+| top-stream-small sequence, seed 14 | glue of the small top (101 cells) with the netlists of the 11 units, GCMs and key store as RTL | 6,035 checks passed, 0 failed, in 3,405 cycles | `make test-top-stream-gate` |
 | Reset from unknown register values, then 200 idle cycles | glue with the netlists of the 11 units, both GCMs and the small key store | every control output known | `make test-top-reset-gate` |
 
 `make formal` gave the results below. Each proof runs at two functions, two
@@ -270,19 +272,6 @@ Failing tests:
   target below explains. The other results of that run, the transmit figure
   (0.00% idle on `m_tx`) among them, fail continuous integration when they
   fail.
-- test-top-random-block-small-1 (seed 94): a design fault. A function sent
-  to ERROR while read tags of it are orphaned raises `scrub_req` only once
-  those tags retire, which is late in its UNLOCK wait, where specification
-  section 6.3 raises it as soon as the fence is up, the purge is done and
-  no AXI transaction of the function is open. The scrub of function 9 then
-  ends about 132,000 cycles late and IRQ_STATUS bit 5 is set in the next
-  epoch of the test. The scrub waits for the whole quiescence of section
-  6.2, whose read tags include the orphaned ones. This seed passed before
-  the request hold of section 6.2 changed the run's timing, so it is a
-  regression that stays listed only until the RTL is mended.
-
-The known-failure list names result lines, not targets. Its entry for the
-small random block test excuses that result name in all four of its seeds.
 
 Missed targets:
 
@@ -407,8 +396,16 @@ Weaknesses found by tests, probes or reading the design:
   out of either would move names that the bound checkers read.
 - The reference model takes a failing TLP whose last beat was taken on
   `s_rx` as checked when `link_reset` rises, although its verdict may still
-  be on its way, which the specification leaves to timing. No run has met
-  this case.
+  be on its way, which the specification leaves to timing. Extra seed 8021
+  of top-random-block-small meets this case and fails: a forged completion
+  taken 18 cycles before `link_reset` gets no verdict, so its stream does not
+  fail and its functions enter ERROR with the cause of `link_reset`, where
+  the model expects the stream failure (doc/extra_seeds.rst, section 10).
+- The reference model logs an unsupported request for an MMIO read of a
+  function whose AR was taken before a stream failure fenced it and whose
+  DECERR came back after the fence, where section 6.3 turns that response
+  into a completer abort. Extra seed 8026 of top-random-block-small meets
+  this case and fails (doc/extra_seeds.rst, section 10).
 - Extra seeds of the top-level random tests ran once outside continuous
   integration, 80 runs in all: seeds 5001 to 5020 of top-random,
   top-random-small and top-random-events and 6001 to 6020 of top-random-2,
@@ -439,6 +436,12 @@ Weaknesses found by tests, probes or reading the design:
   does not exist as no known function, and the error unit logs every AER
   error of such a VF in the PF. The five seeds (7509, 7605, 7215, 7309 and
   7315) pass (section 9 of [doc/extra_seeds.rst](doc/extra_seeds.rst)).
+- With the scrub of section 6.3 raised without waiting for orphaned read
+  tags, seeds 7021 to 7028 of top-random-block and 8021 to 8036 of
+  top-random-block-small ran once outside continuous integration. 22 of the
+  24 pass. Seeds 8021 and 8026 fail on the two faults of the model listed
+  above, and no run failed an assertion (section 10 of
+  [doc/extra_seeds.rst](doc/extra_seeds.rst)).
 - A request of a function that arrives between the end of the quiescence
   count of its LOCK, STOP or UNLOCK and the end of the command is held in
   the router, and the TLPs received behind it wait with it, for about six
