@@ -59,6 +59,8 @@ module spk_top_cover #(
     input logic                s_dma_rready,
     input logic [  FUNC_N-1:0] scrub_req,
     input logic [  FUNC_N-1:0] scrub_ack,
+    input logic [  FUNC_N-1:0] dma_busy,
+    input logic [  FUNC_N-1:0] dma_axi_busy,
     input logic                s_msix_valid,
     input logic                s_msix_ready,
     input logic                s_apb_psel,
