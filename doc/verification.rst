@@ -124,9 +124,11 @@ top-lock-beat                                  Locked-field write beside a trust
 top-tag-fail                                   Tag failure on the third of four completions
 top-flr-reassign                               FLR with reads outstanding, function reassigned
 top-fence-write, top-fence-*                   Fences, scrub, discard and reset under traffic
-top-scrub-orphaned, top-scrub-orphaned-small   Scrub of a function sent to ERROR with its reads orphaned,
-                                               raised once its R beats have left and before the held
-                                               completions, then UNLOCK waiting for those completions
+top-scrub-orphaned, top-scrub-orphaned-small   Scrub of a function fenced by ERROR or a function-level
+                                               reset with its reads orphaned, raised once its R beats
+                                               have left and before the held completions, also with
+                                               ``s_dma_rready`` or ``m_tx`` held, then UNLOCK or the
+                                               reset waiting for those completions
 top-cpl-split                                  Read completion boundary, the rest of a failed read and
                                                the reuse of its tag
 top-cpl-status-edge                            UR, CA, CRS and poisoned completions off the bytes or the

@@ -322,6 +322,10 @@ Weaknesses found by tests, probes or reading the design:
 - A request whose first beat was offered at `m_tx` before the fence can still
   be taken after the 8-cycle limit while the controller holds ready low,
   because a held beat never changes (section 6.3 says so).
+- After a fence, the SLVERR beats of the function's open read bursts left
+  up to 134 cycles after the fence in the large build and up to 43 in the
+  small build (test-top-scrub-orphaned), and the scrub waits for them.
+  Section 6.3 gives no bound for this.
 - Two TLPs that both carry payload in their first beat never share a transmit
   beat, because the packer reads one payload row a beat (section 9.3).
 - The reference model accepts either outcome for DMA requests in the first 64
