@@ -976,3 +976,44 @@ and the specification gives each new rule.
        ``make test-top-random-block-small-1``, ``make test-cfg_tdi``
        (orphaned tags, STOP beside the drain), ``make test-dma``
        (``fence_ends_bursts_before_tags``)
+
+12 Defects left by the repairs of section 11
+============================================
+
+The repairs of section 11 were checked again from the ports and registers.
+The two faults below remained. Row 1 changed the microarchitecture, and
+specification section 6.2 gives the new rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Under full completion traffic, a configuration read of a VF that LOCK
+       or UNLOCK waits for, sent just after the CMD write, held the router's
+       first stage, and every TLP behind it, from the VF's quiescence through
+       the 3-cycle count to the end of the command. ``s_rx_ready`` was low in
+       6 cycles with a beat offered (5 in the small build), against the stall
+       limit of 2 cycles.
+     - medium
+     - Quiescence is counted without the hold. The hold starts in the cycle
+       of the decision, which also needs the function quiescent in that
+       cycle, and ends when the new state takes effect, 2 cycles in all. For
+       LOCK the hold starts only while the configuration space is idle, and a
+       snapshot that cannot be taken at once ends the hold and the attempt.
+     - ``make test-top-hold-stall`` in both builds, ``make
+       test-top-perf-events`` (requests of the function during each LOCK and
+       UNLOCK), ``make test-cfg_tdi``, ``make formal-locked-field``
+   * - 2
+     - An MMIO write answered with SLVERR or DECERR logged
+       PCI_ERR_UNC_COMP_ABORT with a header log of zero, because the write
+       error event carried only the function.
+     - low
+     - The write's received header travels with its AXI write to the B
+       response and through the write error queue to the event.
+     - ``make test-top-aer-mmio-write`` in both builds, ``make test-mmio``

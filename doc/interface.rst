@@ -1016,15 +1016,20 @@ the functions they bind or unbind and fail otherwise. While a function waits,
 its new requests are refused in both directions: DMA gets SLVERR, and host memory requests are
 rejected as in section 8.1. IF_STATUS shows the wait in bit 13.
 
-Once a function that LOCK waits for is quiescent, or one that STOP or UNLOCK
-waits for is quiescent with its scrub done, the router holds every request
-of that function before the write filter. Completions are not held.
-Quiescence then counts for the command only over 3 cycles under the hold,
-and from then on the hold stays until the command ends, so a held request is
-decided under the state that the command leaves. A function that stops
-being quiescent before the count ends has its hold dropped in the next
-cycle, and the count starts again. A held request also holds the TLPs
-received behind it.
+LOCK, STOP and UNLOCK decide in one cycle that their function is quiescent,
+and the new state takes effect for received requests two cycles later. LOCK
+takes its snapshot in the cycle between. The router holds every request of
+the function before the write filter from the decision cycle until the new
+state takes effect, so a held request is decided under the state that the
+command leaves. Completions are not held. The hold starts once the function
+has been quiescent with both blocks up for 3 cycles, for STOP and UNLOCK
+with its scrub done, and for LOCK only while the configuration space is
+idle. The decision is made in the first cycle of the hold if the function is
+still quiescent in it. When the function has stopped being quiescent, or the
+configuration space cannot take the snapshot in the next cycle, the hold
+ends after 1 or 2 cycles and the command waits until these conditions hold
+again. A held request also holds the TLPs received behind it, so the hold
+stalls the receive stream for at most 2 cycles at a time.
 
 6.3 Fences and scrub
 --------------------
