@@ -24,6 +24,7 @@ TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh 
                 $(TOP_DIR)/spk_tb_tests_random_logs.svh $(TOP_DIR)/spk_tb_tests_resets.svh \
                 $(TOP_DIR)/spk_tb_tests_status.svh \
                 $(TOP_DIR)/spk_tb_tests_corner.svh $(TOP_DIR)/spk_tb_tests_scrub.svh
+TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_hold.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -260,6 +261,12 @@ TOP_CASES += \
 TOP_CASES += \
     top-scrub-orphaned:large:113:400000 \
     top-scrub-orphaned-small:small:114:400000
+
+# A CfgRd0 of a VF put on s_rx at each offset from the CMD write of its LOCK
+# and UNLOCK, under completion traffic that fills every cycle
+TOP_CASES += \
+    top-hold-stall:large:115:400000 \
+    top-hold-stall-small:small:116:400000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
