@@ -150,6 +150,9 @@ top-aer-mmio-header, top-aer-mmio-header-small Header log of MMIO reads that end
 top-lock-cfg-race, top-lock-cfg-race-small     A configuration write of an error-class field against
                                                LOCK of its function, the CMD write at each offset from 2
                                                cycles after to 6 cycles before the write
+top-hold-stall, top-hold-stall-small           Receive stall of a CfgRd0 of a VF taken at each cycle from
+                                               the CMD write of its LOCK and UNLOCK to past their end,
+                                               under stream completions in every cycle
 top-stream-frame, top-stream-frame-small       Stream writes whose frame is shorter or longer than their
                                                Length, then the next write of the sub-stream
 top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start
@@ -348,6 +351,28 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   to be offered, beats in which two TLPs end included, on a beat with two
   completion starts that costs more, and on a pair with a completion that it
   never sent. It prints how many beats had two completion starts.
+- top-hold-stall keeps 16 DMA reads of 512 bytes open for VF 1 in RUN, each
+  answered with 64-byte stream completions, so that ``s_rx`` carries a beat
+  in every cycle, and checks this over 400 cycles. VF 2 is bound to the same
+  stream with no traffic of its own. For each offset k, the header of a
+  CfgRd0 of VF 2 is taken k cycles after the CMD write of LOCK completes,
+  and likewise for UNLOCK. The CMD write is placed on the grid of completion
+  starts so that the read is the next TLP at that cycle, in segment 0 and,
+  in the large build, in segment 1. The refused cycles from the CMD write to
+  64 cycles after the command's end, less those of the same read with no
+  command in the same segment, must stay within the specification's limit
+  of 2 cycles. Offsets run from 0 to at least 30 and to 4 cycles past the
+  latest end seen. The model checks the
+  read's completion and the command's status, and a read taken after
+  CMD_STATUS shows the end must see the new state.
+- top-perf-events also sends a CfgRd0 of the spare function during each LOCK
+  and UNLOCK. LOCK reads are taken 0 to 6 cycles after the CMD write and 2
+  cycles after the latest end seen. UNLOCK reads are taken at the CMD write,
+  from 1 cycle before to 4 cycles after the fall of ``scrub_ack``, whose
+  timing the accelerator holds onto the grid of completion starts, and after
+  the end. The read's beat carries data, so each event keeps the
+  specification's limit of 2 idle beats. For each command, a read must meet
+  the old state and the read taken one cycle later the new one.
 - top-np-drain sends MMIO reads of every length from 1
   to 1,024 DW, trimmed by their byte enables, and reads with no enabled byte,
   then 19,200 more non-posted TLPs, of which one in eight is a short read and

@@ -14,6 +14,7 @@ localparam int HOLD_SETTLE = 64;
 localparam int HOLD_OFFSETS = 30;
 localparam int HOLD_PAST_END = 4;
 localparam int HOLD_OFFSET_CAP = 200;
+localparam int HOLD_PITCH = 4 / SEG_N;
 
 // ----------------------------------------------------------------------------
 // Traffic and monitors
@@ -23,8 +24,11 @@ localparam int HOLD_OFFSET_CAP = 200;
 bit hold_feed = 0;
 int hold_fed = 0;
 
-// Consecutive cycles in which s_rx took a beat
+// Consecutive cycles in which s_rx took a beat, the segment in which the
+// last stream TLP started and the completions seen at m_tx
 int hold_run = 0;
+int hold_phase = 0;
+int hold_cpls_seen = 0;
 
 // Window of one case
 bit hold_count = 0;
@@ -32,9 +36,11 @@ int hold_stall = 0;
 longint hold_stall_at[$];
 longint hold_header = -1;
 longint hold_irq = -1;
+longint hold_written = -1;
 longint hold_busy_low = -1;
 longint hold_scrub_end = -1;
 bit hold_scrub_ack = 0;
+int hold_header_seg = -1;
 int hold_cpls = 0;
 int hold_cpl_stream = -2;
 longint hold_cpl_at = -1;
@@ -48,6 +54,9 @@ always @(posedge clk) begin
 
   if (s_rx_valid && s_rx_ready) hold_run++;
   else hold_run = 0;
+  if (s_rx_valid && s_rx_ready)
+    for (int seg = 0; seg < SEG_N; seg++)
+      if (s_rx_sop[seg] && s_rx_data[256*seg+:8] == 8'h9E) hold_phase = seg;
 
   if (hold_count) begin
     if (s_rx_valid && !s_rx_ready) begin
@@ -56,7 +65,8 @@ always @(posedge clk) begin
     end
     if (irq && hold_irq < 0) hold_irq = longint'(cycle);
     if (s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite
-        && s_apb_paddr == REG_CMD_STATUS && !s_apb_prdata[0] && hold_busy_low < 0)
+        && s_apb_paddr == REG_CMD_STATUS && !s_apb_prdata[0] && hold_busy_low < 0
+        && hold_written >= 0 && longint'(cycle) > hold_written)
       hold_busy_low = longint'(cycle);
     if (hold_scrub_ack && !scrub_ack[HOLD_FUNC] && hold_scrub_end < 0)
       hold_scrub_end = longint'(cycle);
@@ -64,28 +74,35 @@ always @(posedge clk) begin
     // CfgRd0 header: Fmt 000, Type 00100
     for (int seg = 0; seg < SEG_N; seg++)
       if (s_rx_valid && s_rx_ready && s_rx_sop[seg] && s_rx_data[256*seg+:8] == 8'h04
-          && hold_header < 0)
+          && hold_header < 0) begin
         hold_header = longint'(cycle);
+        hold_header_seg = seg;
+      end
+  end
 
-    // Cpl or CplD, clear or behind a stream prefix
-    if (m_tx_valid && m_tx_ready)
-      for (int seg = 0; seg < SEG_N; seg++)
-        if (m_tx_sop[seg]) begin
-          bit on_stream;
-          logic [7:0] fmt_type;
-          on_stream = m_tx_data[256*seg+:8] == 8'h9E;
-          fmt_type  = on_stream ? m_tx_data[256*seg+96+:8] : m_tx_data[256*seg+:8];
-          if (fmt_type == 8'h0A || fmt_type == 8'h4A) begin
+  // Cpl or CplD, clear or behind a stream prefix
+  if (m_tx_valid && m_tx_ready)
+    for (int seg = 0; seg < SEG_N; seg++)
+      if (m_tx_sop[seg]) begin
+        bit on_stream;
+        logic [7:0] fmt_type;
+        on_stream = m_tx_data[256*seg+:8] == 8'h9E;
+        fmt_type  = on_stream ? m_tx_data[256*seg+96+:8] : m_tx_data[256*seg+:8];
+        if (fmt_type == 8'h0A || fmt_type == 8'h4A) begin
+          hold_cpls_seen++;
+          if (hold_count) begin
             hold_cpls++;
             hold_cpl_stream = on_stream ? int'(m_tx_data[256*seg+8+:8]) : -1;
             hold_cpl_at = longint'(cycle);
           end
         end
-  end
+      end
   hold_scrub_ack = scrub_ack[HOLD_FUNC];
 end
 
 function automatic void hold_arm();
+  hold_written = -1;
+  hold_header_seg = -1;
   hold_stall = 0;
   hold_stall_at.delete();
   hold_header = -1;
@@ -122,16 +139,6 @@ task automatic hold_wait_steady(input int beats = 32);
   check(hold_run >= beats, $sformatf("s_rx never carried %0d beats in a row", beats));
 endtask
 
-// Host CfgRd0 of register 0, ahead of the completions waiting in the link
-task automatic hold_push_read(input int func);
-  string answer;
-  rx_item item;
-  answer = py($sformatf("cfg_rd %0d 0", func));
-  if (answer == "error") return;
-  item = new(answer);
-  u_link.queue.push_front(item);
-endtask
-
 task automatic hold_window_end(input longint from, input longint length, input string name);
   int waited;
   waited = 0;
@@ -147,8 +154,8 @@ endtask
 // ----------------------------------------------------------------------------
 // One case and its baseline
 // ----------------------------------------------------------------------------
-// Command done with IRQ_STATUS bit 0 cleared again, so that irq is low for the
-// next one
+// Command done with IRQ_STATUS bit 0 cleared again. irq is sampled two cycles
+// after the clear, because the testbench samples before the edge's updates.
 task automatic hold_cmd(input int op, input int func, input int stream = 0);
   int waited;
   fw_cmd(op, func, stream);
@@ -159,51 +166,63 @@ task automatic hold_cmd(input int op, input int func, input int stream = 0);
   end
   check(irq, $sformatf("command %0d of function %0d ended with irq low", op, func));
   apb_write(REG_IRQ_STATUS, 32'h1);
+  wait_cycles(2);
 endtask
 
-// Firmware polls CMD_STATUS as long as polling is set
-bit hold_polling = 0;
-
-task automatic hold_poll();
-  logic [31:0] status;
-  while (hold_polling) apb_read(REG_CMD_STATUS, status);
+// A CfgRd0 moves the stream completions of 4 segments to the other segment,
+// so the large build meets each case with its read in either segment. A read
+// of the PF's register 0 moves them back between cases.
+task automatic hold_phase_set(input int seg);
+  int seen, waited;
+  for (int tries = 0; tries < 3 && hold_phase != seg; tries++) begin
+    seen = hold_cpls_seen;
+    perf_push_read(0);
+    waited = 0;
+    while (hold_cpls_seen == seen && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    hold_wait_steady();
+  end
+  check(hold_phase == seg, $sformatf("stream completions start in segment %0d, wanted %0d",
+                                     hold_phase, seg));
 endtask
 
 // The window opens with the APB write and closes HOLD_SETTLE cycles after
 // the command's end, the read's header and its completion, whichever is last.
 // The command's end is the first APB read of CMD_STATUS that shows busy low,
 // and irq must be high by then, because IRQ_STATUS bit 0 is set as busy falls.
-task automatic hold_case(input int op, input int offset, input bit measured,
-                         output int stall, output longint length, output longint end_at,
-                         output longint header_at);
+task automatic hold_case(input int op, input int offset, input int seg, input bit measured,
+                         output int stall, output longint length, output longint end_at);
   string name;
-  longint start, written, last;
+  longint start, last, at;
   logic [31:0] status;
-  name = $sformatf("%s k %0d", hold_name(op), offset);
+  name = $sformatf("%s k %0d segment %0d", hold_name(op), offset, seg);
   stall = 0;
   length = 0;
   end_at = -1;
-  header_at = -1;
   if (!measured) begin
     hold_cmd(op, HOLD_FUNC);
     return;
   end
 
+  hold_phase_set(seg);
   hold_wait_steady();
   check(!irq, $sformatf("%s: irq high before the command", name));
   hold_arm();
   hold_count = 1;
   start = longint'(cycle);
 
-  // command, then the read offset cycles after the write completes
-  fw_cmd_issue(op, HOLD_FUNC);
-  written = longint'(cycle);
+  // command, and the read taken offset cycles after the write completes
+  perf_cmd_align(offset, HOLD_PITCH, at);
+  cmd_op = -1;
   fork
+    perf_cmd_put_read(op, HOLD_FUNC, at);
     begin
-      wait_cycles(offset);
-      hold_push_read(HOLD_FUNC);
+      fw_cmd_issue(op, HOLD_FUNC);
+      hold_written = longint'(cycle);
+      fw_cmd_wait();
     end
-    fw_cmd_wait();
   join
   apb_read(REG_CMD_STATUS, status);
   check(status[7:4] == 0 && status[11:8] == op,
@@ -211,7 +230,7 @@ task automatic hold_case(input int op, input int offset, input bit measured,
 
   // window end
   while (hold_header < 0 || hold_irq < 0 || hold_busy_low < 0 || hold_cpls == 0) begin
-    if (longint'(cycle) - written > 4000) break;
+    if (longint'(cycle) - hold_written > 4000) break;
     @(posedge clk);
   end
   last = hold_header > hold_irq ? hold_header : hold_irq;
@@ -219,15 +238,17 @@ task automatic hold_case(input int op, input int offset, input bit measured,
   if (hold_cpl_at > last) last = hold_cpl_at;
   length = last + HOLD_SETTLE - start;
   hold_window_end(start, length, name);
-  check(hold_busy_low >= 0 && hold_header >= 0,
-        $sformatf("%s: command end %0d or read header %0d not seen", name, hold_busy_low,
-                  hold_header));
+  check(hold_busy_low >= 0 && hold_header >= 0 && hold_header_seg == seg,
+        $sformatf("%s: command end %0d, read header %0d in segment %0d", name,
+                  hold_busy_low, hold_header, hold_header_seg));
+  check(hold_header == at || hold_header > hold_busy_low,
+        $sformatf("%s: read header taken at %0d, meant %0d", name, hold_header - hold_written,
+                  at - hold_written));
   check(hold_irq >= 0 && hold_irq <= hold_busy_low,
         $sformatf("%s: irq rose %0d cycles after CMD_STATUS showed the end", name,
                   hold_irq - hold_busy_low));
   stall = hold_stall;
-  end_at = hold_busy_low - written;
-  header_at = hold_header - written;
+  end_at = hold_busy_low - hold_written;
 
   // Section 10.3: a request taken after busy fell sees the new state
   if (hold_header >= hold_busy_low && hold_busy_low >= 0)
@@ -236,41 +257,42 @@ task automatic hold_case(input int op, input int offset, input bit measured,
                     name, hold_header - hold_busy_low, hold_prot(hold_cpl_stream)));
   check(py("last_cpl_data") == "ffffffff",
         $sformatf("%s: completion data %s, expected ffffffff", name, py("last_cpl_data")));
-  $display("hold %s: header at %0d, scrub end at %0d, busy low at %0d, irq at %0d, completion %s, s_rx refused at%s",
-           name, header_at, hold_scrub_end < 0 ? -1 : hold_scrub_end - written, end_at,
-           hold_irq - written, hold_prot(hold_cpl_stream), hold_cycles(written));
+  $display("hold %s: header at %0d, %sCMD_STATUS end at %0d, irq at %0d, completion %s, s_rx refused at%s",
+           name, hold_header - hold_written,
+           hold_scrub_end < 0 ? "" : $sformatf("scrub end at %0d, ", hold_scrub_end - hold_written),
+           end_at, hold_irq - hold_written, hold_prot(hold_cpl_stream),
+           hold_cycles(hold_written));
   apb_write(REG_IRQ_STATUS, 32'h1);
   check_if_status(HOLD_FUNC);
 endtask
 
-// The same read with no command, after an IRQ_ENABLE write of its own value.
-// With polled set, firmware also reads CMD_STATUS throughout the window.
-task automatic hold_baseline(input int op, input int offset, input longint length,
-                             input bit polled, output int stall);
+// The same read with no command, after an IRQ_ENABLE write of its own value
+task automatic hold_baseline(input int op, input int offset, input int seg, input longint length,
+                             output int stall);
   string name;
-  longint start, written;
-  name = $sformatf("%s k %0d baseline%s", hold_name(op), offset, polled ? " polled" : "");
+  longint start, at;
+  name = $sformatf("%s k %0d segment %0d baseline", hold_name(op), offset, seg);
+  hold_phase_set(seg);
   hold_wait_steady();
   hold_arm();
   hold_count = 1;
   start = longint'(cycle);
-  apb_write(REG_IRQ_ENABLE, 32'h1);
-  written = longint'(cycle);
-  hold_polling = polled;
+  perf_cmd_align(offset, HOLD_PITCH, at);
   fork
-    hold_poll();
+    perf_put_read(HOLD_FUNC, at);
     begin
-      wait_cycles(offset);
-      hold_push_read(HOLD_FUNC);
-      hold_window_end(start, length, name);
-      hold_polling = 0;
+      apb_write(REG_IRQ_ENABLE, 32'h1);
+      hold_written = longint'(cycle);
     end
   join
-  check(hold_irq < 0, $sformatf("%s: irq rose with no command", name));
+  hold_window_end(start, length, name);
+  check(hold_irq < 0 && hold_header_seg == seg,
+        $sformatf("%s: irq rose with no command or header in segment %0d", name,
+                  hold_header_seg));
   stall = hold_stall;
   if (stall != 0)
-    $display("hold %s: header at %0d, s_rx refused at%s", name, hold_header - written,
-             hold_cycles(written));
+    $display("hold %s: header at %0d, s_rx refused at%s", name, hold_header - hold_written,
+             hold_cycles(hold_written));
 endtask
 
 // ----------------------------------------------------------------------------
@@ -282,9 +304,9 @@ endtask
 // from 0 until HOLD_PAST_END cycles past the latest command end seen, and
 // at least to HOLD_OFFSETS.
 task automatic test_hold_stall();
-  int stall, base, polled, ops[2], worst[2], worst_k[2], worst_stall[2], worst_base[2], last_end[2];
-  int refused, idle, cases;
-  longint length, end_at, header_at;
+  int stall, base, refused, idle, cases;
+  int ops[2], worst[2], worst_k[2], worst_seg[2], worst_stall[2], worst_base[2], last_end[2];
+  longint length, end_at;
   bit more[2];
   ops = '{OP_LOCK, OP_UNLOCK};
 
@@ -299,6 +321,7 @@ task automatic test_hold_stall();
   cpl_gap = 1;
   apb_write(REG_IRQ_STATUS, 32'h3FF);
   apb_write(REG_IRQ_ENABLE, 32'h1);
+  perf_apb_measure();
   hold_feed = 1;
 
   // steady state
@@ -320,6 +343,7 @@ task automatic test_hold_stall();
   foreach (ops[i]) begin
     worst[i] = -1000;
     worst_k[i] = -1;
+    worst_seg[i] = -1;
     worst_stall[i] = 0;
     worst_base[i] = 0;
     last_end[i] = 0;
@@ -327,33 +351,38 @@ task automatic test_hold_stall();
   end
   cases = 0;
   for (int offset = 0; (more[0] || more[1]) && offset <= HOLD_OFFSET_CAP; offset++) begin
-    hold_cmd(OP_BIND, HOLD_FUNC, 0);
-    foreach (ops[i]) begin
-      hold_case(ops[i], offset, more[i], stall, length, end_at, header_at);
-      if (!more[i]) continue;
-      hold_baseline(ops[i], offset, length, 0, base);
-      hold_baseline(ops[i], offset, length, 1, polled);
-      $display("HOLD %s k %0d: stall %0d baseline %0d (%0d with CMD_STATUS polled)",
-               hold_name(ops[i]), offset, stall, base, polled);
-      check(stall - base <= PERF_STALL_LIMIT,
-            $sformatf("%s k %0d: s_rx refused in %0d cycles, baseline %0d, limit %0d more",
-                      hold_name(ops[i]), offset, stall, base, PERF_STALL_LIMIT));
-      if (stall - base > worst[i]) begin
-        worst[i] = stall - base;
-        worst_k[i] = offset;
-        worst_stall[i] = stall;
-        worst_base[i] = base;
+    bit measured[2];
+    measured = more;
+    for (int seg = 0; seg < SEG_N; seg++) begin
+      hold_cmd(OP_BIND, HOLD_FUNC, 0);
+      foreach (ops[i]) begin
+        hold_case(ops[i], offset, seg, measured[i], stall, length, end_at);
+        if (!measured[i]) continue;
+        hold_baseline(ops[i], offset, seg, length, base);
+        $display("HOLD %s k %0d segment %0d: stall %0d baseline %0d", hold_name(ops[i]), offset,
+                 seg, stall, base);
+        check(stall - base <= PERF_STALL_LIMIT,
+              $sformatf("%s k %0d segment %0d: s_rx refused in %0d cycles, baseline %0d, limit %0d more",
+                        hold_name(ops[i]), offset, seg, stall, base, PERF_STALL_LIMIT));
+        if (stall - base > worst[i]) begin
+          worst[i] = stall - base;
+          worst_k[i] = offset;
+          worst_seg[i] = seg;
+          worst_stall[i] = stall;
+          worst_base[i] = base;
+        end
+        if (end_at > last_end[i]) last_end[i] = int'(end_at);
+        more[i] = offset < HOLD_OFFSETS || offset < last_end[i] + HOLD_PAST_END;
+        cases++;
       end
-      if (end_at > last_end[i]) last_end[i] = int'(end_at);
-      more[i] = offset < HOLD_OFFSETS || offset < last_end[i] + HOLD_PAST_END;
-      cases++;
     end
   end
   check(!more[0] && !more[1], $sformatf("offsets stopped at %0d before the commands' ends",
                                         HOLD_OFFSET_CAP));
   foreach (ops[i])
-    $display("HOLD worst %s: stall %0d baseline %0d at k %0d, commands ended by %0d cycles",
-             hold_name(ops[i]), worst_stall[i], worst_base[i], worst_k[i], last_end[i]);
+    $display("HOLD worst %s: stall %0d baseline %0d at k %0d segment %0d, ends by %0d cycles",
+             hold_name(ops[i]), worst_stall[i], worst_base[i], worst_k[i], worst_seg[i],
+             last_end[i]);
   $display("HOLD %0d cases", cases);
 
   // traffic drained
