@@ -209,6 +209,7 @@ module spk_mmio #(
   wire              w_orphan;
   wire              b_err;
   wire [FUNC_W-1:0] b_err_func;
+  wire [     127:0] b_err_hdr;
   wire              mx_free = !mx_valid_reg && !mx_w_pend;
 
   spk_mmio_write #(
@@ -276,6 +277,7 @@ module spk_mmio #(
       .w_orphan       (w_orphan),
       .b_err          (b_err),
       .b_err_func     (b_err_func),
+      .b_err_hdr      (b_err_hdr),
       .w_func         (w_func),
       .b_count        (b_count)
   );
@@ -501,6 +503,7 @@ module spk_mmio #(
       .link_reset    (link_reset),
       .b_err         (b_err),
       .b_err_func    (b_err_func),
+      .b_err_hdr     (b_err_hdr),
       .rd_evt        (rd_evt),
       .rd_status     (rd_status),
       .r_func        (r_func),

@@ -82,6 +82,7 @@ module spk_mmio_write #(
     output wire              w_orphan,
     output wire              b_err,
     output wire [FUNC_W-1:0] b_err_func,
+    output wire [     127:0] b_err_hdr,
     output wire [FUNC_W-1:0] w_func,
     output wire [       4:0] b_count
 );
@@ -411,25 +412,28 @@ module spk_mmio_write #(
   // --------------------------------------------------------------------------
   // Error responses
   // --------------------------------------------------------------------------
+  // Each write on AXI keeps its function and received header until its B
+  // response, for the header log. The queue restarts with the link reset, and
+  // the stale responses after it do not pop.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire aw_func_empty;
-  wire aw_func_full;
+  wire aw_empty;
+  wire aw_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign b_err = b_fire && !b_stale && m_mmio_bresp[1];
 
   spk_rx_stream_fifo #(
-      .WIDTH(FUNC_W),
+      .WIDTH(FUNC_W + 128),
       .DEPTH(WQ_N)
-  ) u_aw_func_queue (
+  ) u_aw_queue (
       .clk      (clk),
       .rst      (flush),
       .push     (p_axi),
-      .push_data(mq_p_func),
+      .push_data({mq_p_func, mq_p_hdr}),
       .pop      (b_fire && !b_stale),
-      .head     (b_err_func),
-      .empty    (aw_func_empty),
-      .full     (aw_func_full)
+      .head     ({b_err_func, b_err_hdr}),
+      .empty    (aw_empty),
+      .full     (aw_full)
   );
 
 endmodule
