@@ -1,6 +1,8 @@
 // ============================================================================
 // spk_mmio_chk.sv : MMIO master assertions
 // ============================================================================
+`include "spk_defs.vh"
+
 module spk_mmio_chk #(
     parameter FUNC_N = 64,
     parameter FUNC_W = 6,
@@ -54,6 +56,9 @@ module spk_mmio_chk #(
     input wire              mmio_cpl_tx_data_valid,
     input wire              mmio_cpl_tx_data_ready,
     input wire              mmio_cpl_tx_data_last,
+    input wire              mmio_evt_valid,
+    input wire [       3:0] mmio_evt_code,
+    input wire [     127:0] mmio_evt_hdr,
     input wire [       4:0] b_count
 );
 
@@ -171,6 +176,15 @@ module spk_mmio_chk #(
   // write errors wait behind read errors without loss
   a_write_error_queue :
   assert property (@(posedge clk) disable iff (rst) b_err |-> !be_full);
+
+  // Only MWr reaches the write path and only MRd the read path, so an event
+  // with Fmt and Type of any other TLP carries a lost or zero header
+  wire [7:0] evt_fmt_type = mmio_evt_hdr[31:24];
+  a_event_header :
+  assert property (@(posedge clk) disable iff (rst) mmio_evt_valid |->
+                   ((mmio_evt_code == `SPK_EVT_MMIO_WR) ?
+                    (evt_fmt_type == 8'h40 || evt_fmt_type == 8'h60) :
+                    (evt_fmt_type == 8'h00 || evt_fmt_type == 8'h20)));
   // an MSI-X request holds until taken
   a_mx_hold :
   assert property (@(posedge clk) disable iff (rst || link_reset)
@@ -256,5 +270,8 @@ bind spk_mmio spk_mmio_chk #(
     .mmio_cpl_tx_data_valid(mmio_cpl_tx_data_valid),
     .mmio_cpl_tx_data_ready(mmio_cpl_tx_data_ready),
     .mmio_cpl_tx_data_last (mmio_cpl_tx_data_last),
+    .mmio_evt_valid        (mmio_evt_valid),
+    .mmio_evt_code         (mmio_evt_code),
+    .mmio_evt_hdr          (mmio_evt_hdr),
     .b_count               (b_count)
 );

@@ -352,6 +352,24 @@ module tb_mmio;
     push_request(r);
   endtask
 
+  // Writes of every function answered OKAY, SLVERR or DECERR in turn with
+  // the draw, and every fourth request a read that may end in error
+  task automatic error_mix_request(int i);
+    req_t r;
+    int kind;
+    logic [3:0] page;
+    r.np   = (i % 4 == 3);
+    r.func = $urandom_range(0, FUNC_N - 1);
+    r.len  = $urandom_range(1, r.np ? 32 : 64);
+    kind   = $urandom_range(0, 2);
+    if (r.np) page = (kind == 0) ? 4'hE : (kind == 1) ? 4'hD : 4'h3;
+    else page = (kind == 0) ? 4'hB : (kind == 1) ? 4'hA : 4'h2;
+    r.addr = {16'd0, page, 12'h800} + 32'($urandom_range(0, (2048 - 4 * r.len) / 4) * 4);
+    r.fbe  = 4'($urandom_range(1, 15));
+    r.lbe  = (r.len > 1) ? 4'($urandom_range(1, 15)) : 4'd0;
+    push_request(r);
+  endtask
+
   task automatic generate_requests();
     req_t r;
 
@@ -387,6 +405,10 @@ module tb_mmio;
 
     for (int i = 0; i < count; i++) begin
       int page, maxlen;
+      if (mode == "werr") begin
+        error_mix_request(i);
+        continue;
+      end
       r.np   = (mode == "slow") ? ($urandom_range(0, 3) == 0) : $urandom_range(0, 1);
       r.func = $urandom_range(0, FUNC_N - 1);
       if ((mode == "fence" || mode == "rfence") && $urandom_range(0, 2) == 0) r.func = 3;
@@ -544,6 +566,8 @@ module tb_mmio;
     bit last;
     bit loose;
     int func;
+    int windex;
+    bit stale;
     logic [1:0] resp;
   } wb_t;
 
@@ -643,6 +667,8 @@ module tb_mmio;
       w.last  = (k == beats - 1);
       w.loose = aw.loose;
       w.func  = r.func;
+      w.windex = r.windex;
+      w.stale = 0;
       w.resp  = bresp_of(aw.addr);
       exp_w.push_back(w);
     end
@@ -802,9 +828,22 @@ module tb_mmio;
   int b_due[$];
   logic [1:0] b_resp_q[$];
   int b_func_q[$];
-  int b_err_exp[int];
-  int b_err_got[int];
+  int b_windex_q[$];
+  bit b_stale_q[$];
   int n_b_err = 0;
+  int n_b_slverr = 0;
+  int n_b_decerr = 0;
+  int n_b_stale_err = 0;
+
+  // Write error events expected in B order, from the test's own record of
+  // each write
+  typedef struct {
+    int func;
+    int windex;
+    logic [127:0] hdr;
+  } werr_t;
+
+  werr_t werr_exp_q[$];
   int b_count = 0;
   bit ar_offered = 0;
   bit aw_waiting = 0;
@@ -827,6 +866,12 @@ module tb_mmio;
   bit hold_ar = 0;
   int aw_pct;
   int w_pct;
+
+  function automatic int open_error_responses();
+    int n = 0;
+    foreach (b_resp_q[i]) if (b_resp_q[i][1]) n++;
+    return n;
+  endfunction
 
   // writes finished in arrival order: B responses plus dropped writes
   function automatic int finished_before(int seq);
@@ -908,6 +953,8 @@ module tb_mmio;
             b_due.push_back(cycle + $urandom_range(b_lat_min, b_lat_max));
             b_func_q.push_back(w.func);
             b_resp_q.push_back(w.resp);
+            b_windex_q.push_back(w.windex);
+            b_stale_q.push_back(w.stale);
             w_written++;
           end
         end
@@ -919,16 +966,27 @@ module tb_mmio;
       end
       m_mmio_bvalid <= 1'b0;
       if (b_due.size() > 0 && b_due[0] <= cycle && !(m_mmio_bvalid && !m_mmio_bready)) begin
-        int bf;
+        int bf, bw;
+        bit bs;
         logic [1:0] br;
         void'(b_due.pop_front());
         bf = b_func_q.pop_front();
         br = b_resp_q.pop_front();
+        bw = b_windex_q.pop_front();
+        bs = b_stale_q.pop_front();
         m_mmio_bvalid <= 1'b1;
         m_mmio_bresp  <= br;
-        if (br[1] && !link_reset) begin
-          b_err_exp[bf] = b_err_exp.exists(bf) ? b_err_exp[bf] + 1 : 1;
+        // the response of a write left on AXI by a link reset is discarded
+        if (br[1] && (bs || link_reset)) n_b_stale_err++;
+        if (br[1] && !bs && !link_reset) begin
+          werr_t e;
+          e.func = bf;
+          e.windex = bw;
+          e.hdr = preqs[bw].hdr;
+          werr_exp_q.push_back(e);
           n_b_err++;
+          if (br[0]) n_b_decerr++;
+          else n_b_slverr++;
         end
       end
       // Under the fence only a burst offered before it still goes out, and the
@@ -1029,6 +1087,11 @@ module tb_mmio;
         foreach (exp_w[i]) exp_w[i].loose = 1;
         while (exp_ar.size() > keep) void'(exp_ar.pop_back());
         n_lreset++;
+      end
+      // every write still on AXI finishes as an orphan
+      if (link_reset) begin
+        foreach (exp_w[i]) exp_w[i].stale = 1;
+        foreach (b_stale_q[i]) b_stale_q[i] = 1;
       end
       lr_seen = link_reset;
       aw_waiting = m_mmio_awvalid && !m_mmio_awready;
@@ -1141,17 +1204,31 @@ module tb_mmio;
 
   evt_t evt_read_q[$];
   int n_evt_read = 0;
+  int n_evt_write = 0;
+  int n_evt_write_lost = 0;
   bit evt_check;
+  bit werr_func_seen[int];
 
+  // A link reset discards the error responses not yet logged
   always @(posedge clk) begin
     if (rst || link_reset) begin
       evt_read_q.delete();
+      n_evt_write_lost += werr_exp_q.size();
+      werr_exp_q.delete();
     end else if (mmio_evt_valid) begin
       if (mmio_evt_code == `SPK_EVT_MMIO_WR) begin
-        int f;
-        f = int'(mmio_evt_func);
-        check(mmio_evt_hdr == '0, "write error event without header");
-        b_err_got[f] = b_err_got.exists(f) ? b_err_got[f] + 1 : 1;
+        werr_t e;
+        if (werr_exp_q.size() == 0) begin
+          check(0, $sformatf("write error event of function %0d without an error response",
+                             mmio_evt_func));
+        end else begin
+          e = werr_exp_q.pop_front();
+          check(int'(mmio_evt_func) == e.func && mmio_evt_hdr == e.hdr, $sformatf(
+                "write error event function %0d header %h, expected %0d %h of write %0d",
+                mmio_evt_func, mmio_evt_hdr, e.func, e.hdr, e.windex));
+          werr_func_seen[e.func] = 1;
+        end
+        n_evt_write++;
       end else begin
         evt_t e;
         check(mmio_evt_code == `SPK_EVT_UR || mmio_evt_code == `SPK_EVT_CA_SENT, $sformatf(
@@ -1376,6 +1453,11 @@ module tb_mmio;
       r_gap  = 6;
       cpl_ready_pct = 40;
     end
+    // B responses wait long enough that several writes are open at once
+    if (mode == "werr") begin
+      b_lat_min = 4;
+      b_lat_max = 40;
+    end
     evt_check = (mode != "lreset" && mode != "reset");
     generate_requests();
 
@@ -1403,6 +1485,35 @@ module tb_mmio;
     rst <= 1'b0;
     @(posedge clk);
     running = 1;
+
+    // Link resets while error responses are owed, each followed by a new
+    // error mix. The first waits until the first mix has been taken whole.
+    // Each lands with at least two B responses owed, one of them an error, or
+    // after 2,000 cycles without.
+    if (mode == "werr") begin
+      for (int k = 0; k < 6; k++) begin
+        int wait_n;
+        wait_n = 0;
+        if (k == 0) begin
+          while (wait_n < 200000 && !(p_idx == preqs.size() && np_idx == npreqs.size())) begin
+            @(posedge clk);
+            wait_n++;
+          end
+        end else begin
+          repeat ($urandom_range(100, 300)) @(posedge clk);
+        end
+        wait_n = 0;
+        while (wait_n < 2000 && !(b_due.size() >= 2 && open_error_responses() > 0)) begin
+          @(posedge clk);
+          wait_n++;
+        end
+        link_reset_seq <= 1'b1;
+        repeat ($urandom_range(1, 3)) @(posedge clk);
+        link_reset_seq <= 1'b0;
+        @(posedge clk);
+        for (int i = 0; i < count / 4; i++) error_mix_request(i);
+      end
+    end
 
     // Link resets in the middle of W, AR and R bursts and of a held AW, each followed by new
     // traffic. The reset lands when the wanted burst is in flight, or after
@@ -1529,16 +1640,19 @@ module tb_mmio;
     check(n_ur > 0 && n_ca > 0, "error completions covered");
     $display("%s: %0d MSI-X requests (%0d writes), %0d read error events, %0d write errors",
              mode, mx_seen, mx_w_seen, n_evt_read, n_b_err);
+    $display(
+        "%s: %0d write error events (%0d SLVERR, %0d DECERR, %0d functions), %0d stale error responses, %0d discarded by a link reset",
+        mode, n_evt_write, n_b_slverr, n_b_decerr, werr_func_seen.size(), n_b_stale_err,
+        n_evt_write_lost);
+    check(werr_exp_q.size() == 0, $sformatf("%0d write error responses never logged",
+                                            werr_exp_q.size()));
     check(mx_seen > 0 && mx_w_seen > 0, "MSI-X requests covered");
-    if (evt_check) begin
-      check(evt_read_q.size() == 0, "no read error event left over");
-      check(n_b_err > 0, "write errors covered");
-      foreach (b_err_exp[f]) begin
-        check(b_err_got.exists(f) && b_err_got[f] == b_err_exp[f], $sformatf(
-              "function %0d: %0d write error events, expected %0d", f,
-              b_err_got.exists(f) ? b_err_got[f] : 0, b_err_exp[f]));
-      end
-      foreach (b_err_got[f]) check(b_err_exp.exists(f), "write error event of an erring function");
+    if (evt_check) check(evt_read_q.size() == 0, "no read error event left over");
+    check(n_b_err > 0, "write errors covered");
+    if (mode == "werr") begin
+      check(n_b_slverr > 0 && n_b_decerr > 0 && werr_func_seen.size() >= 3,
+            "SLVERR and DECERR writes of several functions covered");
+      check(n_b_stale_err > 0, "stale error responses after a link reset covered");
     end
     if (mode == "fence") check(n_wdrop > 0 && n_rdrop > 0, "fenced requests covered");
     if (mode == "rfence") begin

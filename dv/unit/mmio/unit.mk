@@ -13,7 +13,7 @@ MMIO_SRC   := $(MMIO_DIR)/tb_mmio.sv \
               $(RTL_DIR)/spk_mmio_event.v \
               $(RTL_DIR)/spk_rx_stream_fifo.v \
               $(RTL_DIR)/spk_rx_router_queue.v
-MMIO_MODES := mixed order slow fence rfence lreset reset
+MMIO_MODES := mixed order slow fence rfence lreset reset werr
 
 .PHONY: test-mmio
 test-mmio:
