@@ -266,6 +266,7 @@ module spk_tdi #(
       .cmd_stream_off  (cmd_stream_off),
       .cmd_hold        (cmd_hold),
       .cmd_snap        (cmd_snap),
+      .snap_req_ready  (snap_req_ready),
       .cmd_if_state    (cmd_if_state),
       .cmd_if_bound    (cmd_if_bound),
       .cmd_if_fence    (cmd_if_fence),

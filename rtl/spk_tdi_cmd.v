@@ -258,7 +258,7 @@ module spk_tdi_cmd #(
           if (lock_abort) begin
             cmd_state_next     = C_DONE;
             finish_status_next = `SPK_ST_BAD_STATE;
-          end else if (cmd_if_settled) begin
+          end else if (cmd_if_settled && snap_req_ready) begin
             cmd_state_next = C_SNAP;
           end
         end else if (stop_abort) begin
@@ -271,7 +271,8 @@ module spk_tdi_cmd #(
         end
       end
 
-      // The snapshot is taken in the cycle cfg accepts it
+      // The snapshot port may close after the decision. The wait then
+      // resumes, so the hold drops after its second cycle.
       C_SNAP: begin
         if (lock_abort) begin
           cmd_state_next     = C_DONE;
@@ -280,6 +281,8 @@ module spk_tdi_cmd #(
           cmd_lock           = 1'b1;
           cmd_state_next     = C_DONE;
           finish_status_next = `SPK_ST_OK;
+        end else begin
+          cmd_state_next = C_WAIT;
         end
       end
 

@@ -26,6 +26,7 @@ module spk_tdi_func #(
     input wire                cmd_stream_off,
     input wire                cmd_hold,
     input wire                cmd_snap,
+    input wire                snap_req_ready,
 
     // state of the command function
     output reg  [`SPK_IF_W-1:0] cmd_if_state,
@@ -160,7 +161,7 @@ module spk_tdi_func #(
       cmd_if_flr       = cmd_if_flr | (flr_pend_reg[c] && func_sel_reg[c]);
       cmd_if_quiet     = cmd_if_quiet | (quiescent[c] && func_sel_reg[c]);
       cmd_if_settled   = cmd_if_settled |
-          (settle_reg[c*2+:2] == SETTLE_LAST && hold_reg[c] && func_sel_reg[c]);
+          (settle_reg[c*2+:2] == SETTLE_LAST && hold_reg[c] && quiescent[c] && func_sel_reg[c]);
       cmd_if_scrubbed  = cmd_if_scrubbed | (scrub_reg[c*2+:2] == SC_DONE && func_sel_reg[c]);
       cmd_bound_usable = cmd_bound_usable | (func_usable[c] && func_sel_reg[c]);
     end
@@ -212,19 +213,20 @@ module spk_tdi_func #(
   // --------------------------------------------------------------------------
   // Receive hold
   // --------------------------------------------------------------------------
-  // The router holds the requests of a waiting function at its first stage
-  // while the function is quiescent. LOCK holds from the start of its wait,
-  // STOP and UNLOCK only once the scrub is done, so a long scrub does not
-  // stall the link. The hold stays up once quiescence has settled, until
-  // the command has ended.
+  // The hold is predicted one cycle ahead from the settle count, so it covers
+  // the decision cycle and the one after it. A request taken just before the
+  // rise is busy in the decision cycle and fails it. STOP and UNLOCK hold
+  // only once the scrub is done, LOCK only while the snapshot port is open,
+  // and the snapshot cycle never extends the hold.
   reg [FUNC_N-1:0] hold_want;
   integer h;
   always @(*) begin
     for (h = 0; h < FUNC_N; h = h + 1) begin
       hold_want[h] = cmd_hold && func_sel_reg[h] && (!stop_op || scrub_reg[h*2+:2] == SC_DONE);
-      hold_next[h] = hold_want[h] && !link_reset &&
-          ((rx_block_reg[h] && dma_block_reg[h] && quiescent[h]) ||
-           (hold_reg[h] && (settle_reg[h*2+:2] == SETTLE_LAST || cmd_snap)));
+      hold_next[h] = hold_want[h] && !link_reset && !cmd_snap &&
+          rx_block_reg[h] && dma_block_reg[h] && quiescent[h] &&
+          settle_reg[h*2+:2] >= SETTLE_LAST - 2'd1 &&
+          (stop_op || snap_req_ready);
     end
   end
 
@@ -329,12 +331,8 @@ module spk_tdi_func #(
         bound_next[f] = 1'b0;
       end
 
-      // Quiescence with the blocks up. For the function of a waiting command
-      // it counts only while the router holds the function's requests, so no
-      // request is decided between the last counted cycle and the command's
-      // state change.
-      if (rx_block_reg[f] && dma_block_reg[f] && quiescent[f] &&
-          (hold_reg[f] || !hold_want[f])) begin
+      // quiescence with the blocks up
+      if (rx_block_reg[f] && dma_block_reg[f] && quiescent[f]) begin
         if (settle_reg[f*2+:2] != SETTLE_LAST) begin
           settle_next[f*2+:2] = settle_reg[f*2+:2] + 2'd1;
         end
