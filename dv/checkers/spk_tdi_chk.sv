@@ -9,6 +9,7 @@ module spk_tdi_chk #(
 ) (
     input wire                        clk,
     input wire                        rst,
+    input wire                        link_reset,
     input wire                        cmd_valid,
     input wire                        cmd_busy,
     input wire                        cmd_done,
@@ -26,6 +27,7 @@ module spk_tdi_chk #(
     input wire [          FUNC_N-1:0] if_fence,
     input wire [          FUNC_N-1:0] if_dma_block,
     input wire [          FUNC_N-1:0] if_rx_block,
+    input wire [          FUNC_N-1:0] if_rx_hold,
     input wire [          FUNC_N-1:0] if_quiescent,
     input wire [          FUNC_N-1:0] scrub_clear
 );
@@ -165,6 +167,38 @@ module spk_tdi_chk #(
       a_lock_quiet :
       assert property (@(posedge clk) disable iff (rst)
         state != state_q && state == `SPK_IF_LOCKED |-> quiet_q);
+
+      // receive hold
+      logic hold_q;
+      logic hold_qq;
+      logic link_q;
+      logic link_qq;
+      always @(posedge clk) begin
+        if (rst) begin
+          hold_q  <= 1'b0;
+          hold_qq <= 1'b0;
+          link_q  <= 1'b0;
+          link_qq <= 1'b0;
+        end else begin
+          hold_q  <= if_rx_hold[g];
+          hold_qq <= hold_q;
+          link_q  <= link_reset;
+          link_qq <= link_q;
+        end
+      end
+
+      a_hold_short :
+      assert property (@(posedge clk) disable iff (rst) !(if_rx_hold[g] && hold_q && hold_qq));
+
+      // Only LOCK enters CONFIG_LOCKED, and only STOP and UNLOCK return to
+      // CONFIG_UNLOCKED, so these changes are the commands' own. A link
+      // reset in the decision cycle drops the hold a cycle early.
+      wire cmd_change = state != state_q &&
+          (state == `SPK_IF_LOCKED || state == `SPK_IF_UNLOCKED);
+
+      a_cmd_held :
+      assert property (@(posedge clk) disable iff (rst)
+        cmd_change |-> hold_qq && (hold_q || link_qq));
     end
   endgenerate
 
@@ -176,6 +210,7 @@ bind spk_tdi spk_tdi_chk #(
 ) u_spk_tdi_chk (
     .clk            (clk),
     .rst            (rst),
+    .link_reset     (link_reset),
     .cmd_valid      (cmd_valid),
     .cmd_busy       (cmd_busy),
     .cmd_done       (cmd_done),
@@ -193,6 +228,7 @@ bind spk_tdi spk_tdi_chk #(
     .if_fence       (if_fence),
     .if_dma_block   (if_dma_block),
     .if_rx_block    (if_rx_block),
+    .if_rx_hold     (if_rx_hold),
     .if_quiescent   (if_quiescent),
     .scrub_clear    (scrub_clear)
 );
