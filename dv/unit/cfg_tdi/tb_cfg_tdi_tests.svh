@@ -1361,6 +1361,183 @@ task automatic test_lock_race();
 endtask
 
 // --------------------------------------------------------------------------
+// Request hold of LOCK, STOP and UNLOCK
+// --------------------------------------------------------------------------
+// Cycles in which the watched function had its hold up, had its snapshot
+// taken and showed a new state, and hold cycles of every other function
+int          watch_func = -1;
+longint      watch_hold  [$];
+longint      watch_snap  [$];
+longint      watch_change[$];
+int          other_hold = 0;
+logic  [1:0] watch_state;
+
+always @(posedge clk) begin
+  if (!rst && watch_func >= 0) begin
+    if (if_rx_hold[watch_func]) watch_hold.push_back(cycle);
+    if (snap_req_valid && snap_req_ready && int'(snap_req_func) == watch_func) begin
+      watch_snap.push_back(cycle);
+    end
+    if (state_of(watch_func) != watch_state) watch_change.push_back(cycle);
+    for (int f = 0; f < FUNC_N; f++) begin
+      if (f != watch_func && if_rx_hold[f]) other_hold++;
+    end
+    watch_state = state_of(watch_func);
+  end
+end
+
+task automatic watch_begin(input int f);
+  watch_hold.delete();
+  watch_snap.delete();
+  watch_change.delete();
+  other_hold  = 0;
+  watch_state = state_of(f);
+  watch_func  = f;
+endtask
+
+function automatic string cycles_after(input longint list[$], input longint base);
+  string text = "";
+  foreach (list[i]) text = {text, $sformatf(" %0d", list[i] - base)};
+  return text;
+endfunction
+
+// The command waits on a DMA tag of its function, which completes once the
+// blocks are up and any scrub is done. Quiescence starts in the cycle
+// returned.
+task automatic held_command(input logic [3:0] op, input int f, input string what,
+                            output longint quiet);
+  int scrubs = scrub_done[f];
+  dma_busy[f] = 1'b1;
+  cmd_issue(op, f, 0, 0);
+  wait_cycles(40);
+  check(cmd_busy && if_rx_block[f] && if_dma_block[f] && !if_rx_hold[f] &&
+        (op != OP_STOP || scrub_done[f] == scrubs + 1),
+        $sformatf("%s: waiting with the blocks up, no hold, %0d scrubs", what,
+                  scrub_done[f] - scrubs));
+  watch_begin(f);
+  @(negedge clk);
+  dma_busy[f] = 1'b0;
+  quiet = cycle;
+endtask
+
+// Hold, snapshot and state change of the watched command, as cycles after
+// the start of quiescence
+task automatic expect_hold_cycles(input longint quiet, input string hold, input string snap,
+                                  input string change, input string what);
+  watch_func = -1;
+  check(cycles_after(watch_hold, quiet) == hold && cycles_after(watch_snap, quiet) == snap &&
+        cycles_after(watch_change, quiet) == change && other_hold == 0, $sformatf(
+        "%s: hold at%s, snapshot at%s, new state at%s, expected%s,%s,%s, %0d other holds",
+        what, cycles_after(watch_hold, quiet), cycles_after(watch_snap, quiet),
+        cycles_after(watch_change, quiet), hold, snap, change, other_hold));
+endtask
+
+// Lock generation advanced by one, and snapshot words 0 and 1 as the
+// registers read after the LOCK
+task automatic expect_lock_snapshot(input int f, input logic [31:0] gen_before,
+                                    input logic [15:0] devctl_expected, input string what);
+  logic [31:0] devctl, devctl2, gen, word0, word1;
+  cfg_read(f, R_DEVCTL, devctl);
+  cfg_read(f, R_DEVCTL2, devctl2);
+  cfg_read(f, R_VSEC_GEN, gen);
+  snap_read(f, 0, word0);
+  snap_read(f, 1, word1);
+  check(gen[15:0] == gen_before[15:0] + 16'd1 && word0[31:16] == gen[15:0] &&
+        word0[7:0] == cfg_bus && devctl[15:0] == devctl_expected &&
+        word1 == {11'd0, devctl2[4:0], devctl[15:4], 4'd0}, $sformatf(
+        "%s: generation %0d after %0d, DEVCTL %04x, snapshot words %08x %08x", what, gen[15:0],
+        gen_before[15:0], devctl[15:0], word0, word1));
+endtask
+
+// A configuration read of the PF reaches the engine in the cycle offset
+// after the start of quiescence, with the LOCK of f waiting
+task automatic engine_busy_case(input int f, input int offset, input int first,
+                                input string what);
+  longint quiet;
+  logic [31:0] gen, value;
+  cfg_read(f, R_VSEC_GEN, gen);
+  held_command(OP_LOCK, f, what, quiet);
+  fork
+    begin
+      // the read reaches the engine two cycles after the call
+      wait_cycles(offset - 2);
+      cfg_read(0, R_ID, value);
+    end
+    cmd_wait(st);
+  join
+  check(st == ST_OK && state_of(f) == LOCKED && watch_hold.size() == first + 2 &&
+        watch_snap.size() == 1 && watch_change.size() == 1 &&
+        watch_hold[first] > quiet + offset && watch_hold[first+1] == watch_hold[first] + 1 &&
+        watch_snap[0] == watch_hold[first+1] && watch_change[0] == watch_snap[0] + 1,
+        $sformatf("%s: status %0d state %0d, hold at%s, snapshot at%s, new state at%s", what, st,
+                  state_of(f), cycles_after(watch_hold, quiet), cycles_after(watch_snap, quiet),
+                  cycles_after(watch_change, quiet)));
+  while (watch_hold.size() > first) void'(watch_hold.pop_back());
+  watch_snap.delete();
+  watch_change.delete();
+  expect_hold_cycles(quiet, first == 1 ? " 3" : " 3 4", "", "", {what, ", first attempt"});
+  expect_lock_snapshot(f, gen, DEVCTL_DEFAULT[15:0], what);
+  cmd(OP_UNLOCK, f, 0, 0, ST_OK, {what, ": UNLOCK"});
+endtask
+
+task automatic test_hold_timing();
+  longint quiet, released;
+  logic [31:0] gen;
+  stream_on(0);
+
+  // LOCK: decision 3 cycles after quiescence starts, snapshot in the next
+  cmd(OP_BIND, 2, 0, 0, ST_OK, "hold: BIND 2 0");
+  cfg_read(2, R_VSEC_GEN, gen);
+  held_command(OP_LOCK, 2, "hold LOCK", quiet);
+  cmd_wait(st);
+  check(st == ST_OK && state_of(2) == LOCKED, $sformatf("hold LOCK: status %0d", st));
+  expect_hold_cycles(quiet, " 3 4", " 4", " 5", "hold LOCK");
+  expect_lock_snapshot(2, gen, DEVCTL_DEFAULT[15:0], "hold LOCK");
+
+  // STOP from LOCKED, after the scrub of its fence
+  held_command(OP_STOP, 2, "hold STOP", quiet);
+  cmd_wait(st);
+  check(st == ST_OK && state_of(2) == UNLOCKED, $sformatf("hold STOP: status %0d", st));
+  expect_hold_cycles(quiet, " 3 4", "", " 5", "hold STOP");
+
+  // UNLOCK from ERROR, whose scrub is done before the command
+  bind_lock(2, 0);
+  cmd(OP_FAIL, 2, 0, 0, ST_OK, "hold: FAIL 2");
+  wait_cycles(20);
+  held_command(OP_UNLOCK, 2, "hold UNLOCK", quiet);
+  cmd_wait(st);
+  check(st == ST_OK && state_of(2) == UNLOCKED, $sformatf("hold UNLOCK: status %0d", st));
+  expect_hold_cycles(quiet, " 3 4", "", " 5", "hold UNLOCK");
+
+  // A write taken in the cycle before the hold fails the decision. It is
+  // decided as unlocked, applied, and then taken into the snapshot.
+  cmd(OP_BIND, 2, 0, 0, ST_OK, "hold late write: BIND 2 0");
+  cfg_read(2, R_VSEC_GEN, gen);
+  held_command(OP_LOCK, 2, "hold late write", quiet);
+  wait_cycles(1);
+  race_write(2, R_DEVCTL, 4'h3, DEVCTL_DEFAULT ^ 32'h0100, dec);
+  released = cycle;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(2) == LOCKED && dec == ALLOW,
+        $sformatf("hold late write: status %0d decision %0d", st, dec));
+  check(released > quiet + 4, $sformatf("hold late write: busy until %0d", released - quiet));
+  expect_hold_cycles(quiet, $sformatf(" 3 %0d %0d", released - quiet + 3, released - quiet + 4),
+                     $sformatf(" %0d", released - quiet + 4),
+                     $sformatf(" %0d", released - quiet + 5), "hold late write");
+  expect_lock_snapshot(2, gen, 16'h2810, "hold late write");
+  cmd(OP_UNLOCK, 2, 0, 0, ST_OK, "hold late write: UNLOCK");
+  expect_write(2, R_DEVCTL, 4'h3, DEVCTL_DEFAULT, ALLOW, "hold late write: DEVCTL restored");
+
+  // The configuration space is busy in the decision cycle, or only in the
+  // snapshot cycle, which returns LOCK to its wait
+  cmd(OP_BIND, 2, 0, 0, ST_OK, "hold engine: BIND 2 0");
+  engine_busy_case(2, 2, 1, "hold engine busy at the decision");
+  cmd(OP_BIND, 2, 0, 0, ST_OK, "hold engine: BIND 2 0 again");
+  engine_busy_case(2, 3, 2, "hold engine busy at the snapshot");
+  cmd(OP_STREAM_OFF, 0, 0, 0, ST_OK, "STREAM_OFF after the hold cases");
+endtask
+
+// --------------------------------------------------------------------------
 // scrub_req in the first cycle of rst
 // --------------------------------------------------------------------------
 task automatic test_scrub_reset();
@@ -1890,6 +2067,7 @@ initial begin
   test_reset_midway();
   test_snapshot_after_reset();
   test_lock_race();
+  test_hold_timing();
   test_scrub_reset();
   test_scrub_orphaned();
   test_flr_orphaned();
