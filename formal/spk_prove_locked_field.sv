@@ -70,12 +70,14 @@ module spk_prove_locked_field #(
   // --------------------------------------------------------------------------
   // One configuration request at a time is held between the filter decision
   // and its application. The router counts it as busy receive traffic of its
-  // function, so LOCK cannot take its snapshot while it is pending.
+  // function, so LOCK cannot take its snapshot while it is pending. A request
+  // of a held function waits at the filter port.
   wire [`SPK_WF_W-1:0] wf_decision;
   wire wf_vfs;
   wire wf_all;
   wire wf_flr;
   wire cfg_req_ready;
+  wire [FUNC_N-1:0] if_rx_hold;
 
   reg pend_reg;
   reg pend_write_reg;
@@ -92,7 +94,7 @@ module spk_prove_locked_field #(
   reg evt_flr_reg;
 
   wire wf_valid = host_valid && host_write && !pend_reg;
-  wire take = host_valid && !pend_reg && !rst && !link_reset;
+  wire take = host_valid && !pend_reg && !rst && !link_reset && !if_rx_hold[host_func];
   wire cfg_req_valid = pend_reg && host_go;
   wire evt_now = take && host_write && ((wf_decision == `SPK_WF_ERROR) || wf_vfs || wf_all);
 
@@ -159,6 +161,8 @@ module spk_prove_locked_field #(
   wire [FUNC_N*`SPK_IF_W-1:0] if_state;
   wire [          FUNC_N-1:0] if_bound;
   wire [ FUNC_N*STREAM_W-1:0] if_stream;
+  wire                        flr_start_valid;
+  wire [          FUNC_W-1:0] flr_start_func;
   wire                        flr_evt_valid;
   wire [          FUNC_W-1:0] flr_evt_func;
   wire                        vfe_clear_evt;
@@ -200,6 +204,8 @@ module spk_prove_locked_field #(
       .wf_vfs               (wf_vfs),
       .wf_all               (wf_all),
       .wf_flr               (wf_flr),
+      .flr_start_valid      (flr_start_valid),
+      .flr_start_func       (flr_start_func),
       .cfg_req_valid        (cfg_req_valid),
       .cfg_req_ready        (cfg_req_ready),
       .cfg_req_write        (pend_write_reg),
@@ -304,6 +310,8 @@ module spk_prove_locked_field #(
       .err_evt_vfs    (evt_vfs_reg),
       .err_evt_all    (evt_all_reg),
       .err_evt_flr    (evt_flr_reg),
+      .flr_start_valid(flr_start_valid),
+      .flr_start_func (flr_start_func),
       .flr_evt_valid  (flr_evt_valid),
       .flr_evt_func   (flr_evt_func),
       .vfe_clear_evt  (vfe_clear_evt),
@@ -338,7 +346,7 @@ module spk_prove_locked_field #(
       .if_fence       (),
       .if_dma_block   (),
       .if_rx_block    (),
-      .if_rx_hold     (),
+      .if_rx_hold     (if_rx_hold),
       .if_cause       (),
       .if_wait        (),
       .if_quiescent   (),
