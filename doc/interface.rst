@@ -1025,10 +1025,10 @@ command leaves. Completions are not held. The hold starts once the function
 has been quiescent with both blocks up for 3 cycles, for STOP and UNLOCK
 with its scrub done, and for LOCK only while the configuration space is
 idle. The decision is made in the first cycle of the hold if the function is
-still quiescent in it. When the function has stopped being quiescent, or the
-configuration space cannot take the snapshot in the next cycle, the hold
-ends after 1 or 2 cycles and the command waits until these conditions hold
-again. A held request also holds the TLPs received behind it, so the hold
+still quiescent in it, and for LOCK if the configuration space is still
+idle. Otherwise, or when the configuration space cannot take the snapshot in
+the next cycle, the hold ends after 1 or 2 cycles and the command waits
+until these conditions hold again. A held request also holds the TLPs received behind it, so the hold
 stalls the receive stream for at most 2 cycles at a time.
 
 6.3 Fences and scrub
