@@ -61,6 +61,9 @@ module spk_top_cover #(
     input logic [  FUNC_N-1:0] scrub_ack,
     input logic [  FUNC_N-1:0] dma_busy,
     input logic [  FUNC_N-1:0] dma_axi_busy,
+    input logic                rtr_req_waiting,
+    input logic [  FUNC_N-1:0] if_rx_hold,
+    input logic [         2:0] cmd_state,
     input logic                s_msix_valid,
     input logic                s_msix_ready,
     input logic                s_apb_psel,
@@ -734,6 +737,32 @@ module spk_top_cover #(
                   |(scrub_req & ~$past(scrub_req) & dma_busy & ~dma_axi_busy));
 
   // ==========================================================================
+  // Request hold of LOCK, STOP and UNLOCK
+  // ==========================================================================
+  localparam logic [2:0] CMD_WAIT = 3'd2;
+  localparam logic [2:0] CMD_SNAP = 3'd3;
+  logic [FUNC_N-1:0] if_rx_hold_last;
+  logic [       2:0] cmd_state_last;
+  always @(posedge clk) begin
+    if_rx_hold_last <= if_rx_hold;
+    cmd_state_last  <= cmd_state;
+  end
+
+  // a request waits at the router's first stage under the hold
+  c_hold_request :
+  cover property (@(posedge clk) disable iff (rst) rtr_req_waiting);
+
+  // the hold ends while the command still waits
+  c_hold_retry :
+  cover property (@(posedge clk) disable iff (rst)
+                  |(if_rx_hold_last & ~if_rx_hold) && cmd_state == CMD_WAIT);
+
+  // LOCK decided but the snapshot port was closed
+  c_snap_retry :
+  cover property (@(posedge clk) disable iff (rst)
+                  cmd_state_last == CMD_SNAP && cmd_state == CMD_WAIT);
+
+  // ==========================================================================
   // Interface states, commands and streams
   // ==========================================================================
   c_if_unlocked :
@@ -893,6 +922,9 @@ bind tb spk_top_cover u_top_cover (
     .scrub_ack       (scrub_ack),
     .dma_busy        (u_dut.dma_busy),
     .dma_axi_busy    (u_dut.dma_axi_busy),
+    .rtr_req_waiting (u_dut.u_rx_router.u_in.rxp_valid && u_dut.u_rx_router.u_in.req_hold),
+    .if_rx_hold      (u_dut.if_rx_hold),
+    .cmd_state       (u_dut.u_tdi.u_cmd.cmd_state_reg),
     .s_msix_valid    (s_msix_valid),
     .s_msix_ready    (s_msix_ready),
     .s_apb_psel      (s_apb_psel),
