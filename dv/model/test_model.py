@@ -1984,6 +1984,84 @@ def error_headers_of_mmio_reads_and_table_accesses():
         ep.config_write(f, 0x104, 0xF, 0xFFFFFFFF, 2)
 
 
+def high_vf_environment():
+    """PF BAR0 at 0x8000_0000 and the VF BAR0 at 0x40_0000_0000, VF 1 with
+    Memory Space on."""
+    env = Environment(Params("large"))
+    for off, be, val in ((0x10, 0xF, 0x80000000), (0x04, 3, 6), (0x150, 3, 4),
+                         (0x164, 0xF, 0), (0x168, 0xF, 0x40), (0x148, 3, 9)):
+        env.ep.config_write(0, off, be, val, 2)
+    env.ep.config_write(1, 0x04, 3, 6, 2)
+    return env
+
+
+def answered_write(env, f, offset, nbytes, resp):
+    """A clear MWr of the host with requester ID 0x0008, its burst on AXI and
+    the B response resp. Returns the model's header log of f."""
+    env.submit(env.mem_write(f, offset, bytes(nbytes), requester=8))
+    beats = env.mmio_writes[-1]["beats"]
+    env.mmio_b_plan = [resp]
+    started = env.mmio_write(f, offset, len(beats) - 1, 3, 1,
+                             [(0, sum(1 << lane for lane in lanes)) for lanes in beats], 40)
+    assert env.mmio_write_response(f, started) == resp and env.failed == 0
+    return env.ep.cfg.aer[f]
+
+
+@case
+def error_headers_of_mmio_writes():
+    env = high_vf_environment()
+    for f, resp, logged in ((0, 2, (0x40000004, 0x000800FF, 0x80006040, 0)),
+                            (1, 2, (0x60000004, 0x000800FF, 0x00000040, 0x00006040)),
+                            (0, 3, (0x40000004, 0x000800FF, 0x80006040, 0)),
+                            (1, 3, (0x60000004, 0x000800FF, 0x00000040, 0x00006040))):
+        record = answered_write(env, f, 0x6040, 16, resp)
+        assert record.status == 1 << aer.COMP_ABORT and record.pointer == aer.COMP_ABORT
+        assert record.firsts == {(True, aer.COMP_ABORT, logged)}
+        assert record.read(0x1C) == (logged[0], 0xFFFFFFFF)
+        env.ep.config_write(f, 0x104, 0xF, 0xFFFFFFFF, 2)
+    record = answered_write(env, 0, 0x100, 8, 0)
+    assert record.status == 0 and not record.holds_first()
+
+
+@case
+def mmio_write_errors_keep_their_order():
+    env = high_vf_environment()
+    first = tuple(aer.header_log(tlps.header_bytes(
+        tlps.mem_write(8, 0x80000200, bytes(64)))))
+    answered_write(env, 0, 0x200, 64, 2)
+    record = answered_write(env, 0, 0x300, 8, 3)
+    assert record.firsts == {(True, aer.COMP_ABORT, first)}
+
+    # A read error may have been reported ahead of a write error that the
+    # model saw first, but not ahead of one read back
+    read = tlps.mem_read(0, 0x4000001000, 4, 7)
+    env.submit(tlps.pack(read))
+    assert env.mmio_read_error(1, 0x1000, 3)
+    record = answered_write(env, 1, 0x400, 4, 2)
+    assert {h for _, _, h in record.firsts} == {
+        tuple(aer.header_log(tlps.header_bytes(read))),
+        tuple(aer.header_log(tlps.header_bytes(tlps.mem_write(8, 0x4000000400, bytes(4)))))}
+    assert record.seen(record.status, aer.UNSUP, aer.header_log(tlps.header_bytes(read))) == ""
+    record = answered_write(env, 1, 0x500, 4, 2)
+    assert record.firsts == {(True, aer.UNSUP, tuple(aer.header_log(tlps.header_bytes(read))))}
+
+
+@case
+def purge_abort_names_its_request():
+    env = high_vf_environment()
+    read = tlps.mem_read(0, 0x4000002000, 8, 11)
+    env.submit(tlps.pack(read))
+    env.submit(env.mem_write(1, 0x2100, bytes(8)))
+    env.function_fenced(1)
+    record = env.ep.cfg.aer[1]
+    assert record.maybe == 1 << aer.COMP_ABORT
+    assert record.firsts == {(False, 0, (0, 0, 0, 0)),
+                             (True, aer.COMP_ABORT,
+                              tuple(aer.header_log(tlps.header_bytes(read))))}
+    env.function_fenced(0)
+    assert env.ep.cfg.aer[0].maybe == 0
+
+
 @case
 def msix_table_and_interrupts():
     ep = enumerated()

@@ -29,6 +29,12 @@ COMMAND_SERR = 0x100
 MSG_NONFATAL, MSG_FATAL = 0x31, 0x33
 ANY_BIT = -1
 
+# Sources of first-error records whose order the model knows. MMIO write
+# responses return in the order of their writes, and each is logged at its B
+# response, after the model has seen the W beats.
+ORDERED = "mmio write"
+SEEN = "seen"
+
 
 def header_log(header):
     """Header log DWs of a TLP header, byte 0 in bits [31:24] of DW 0."""
@@ -44,7 +50,8 @@ class Aer:
     not time against each other, so firsts holds every first-error record
     that the design may show: (held, pointer, header), with None where any
     value is accepted. maybe holds status bits that an error of free outcome
-    may have set."""
+    may have set. sources gives the source of a held record that an ORDERED
+    error logged, or SEEN for one read back from the design."""
 
     FIRSTS_MAX = 16
 
@@ -58,6 +65,7 @@ class Aer:
         self.held = False
         self.header = [0] * 4
         self.firsts = {(False, 0, (0, 0, 0, 0))}
+        self.sources = {}
         # PCI_STATUS and PCI_EXP_DEVSTA error bits are left unchecked once an
         # error of free outcome has been seen, until rst
         self.loose = False
@@ -75,25 +83,39 @@ class Aer:
     def holds_first(self):
         return self.held
 
-    def _capture(self, bit, header):
-        """First-error records after an unmasked error, from every record."""
+    def _capture(self, bit, header, source=None):
+        """First-error records after an unmasked error, from every record, and
+        the sources of the held ones."""
         record = (True, bit, None if header is None else tuple(header_log(header)))
         after = set()
-        for held, pointer, logged in self.firsts:
-            # A held record may still be replaced by an error that another unit
-            # reported earlier than the model saw it
-            after.add((held, pointer, logged) if held else record)
-            after.add(record)
-        if len(after) > self.FIRSTS_MAX:
-            after = {(True, None, None)}
-        return after
+        sources = {}
 
-    def log(self, bit, header):
+        def keep(kept, origin):
+            if kept in after and sources.get(kept) != origin:
+                origin = None
+            after.add(kept)
+            sources[kept] = origin
+
+        for old in self.firsts:
+            if not old[0]:
+                keep(record, source)
+                continue
+            keep(old, self.sources.get(old))
+            # A held record may still be replaced by an error that another unit
+            # reported earlier than the model saw it, but never by a later
+            # error of its own ordered source or one after a readback
+            if source is None or self.sources.get(old) not in (source, SEEN):
+                keep(record, source)
+        if len(after) > self.FIRSTS_MAX:
+            return {(True, None, None)}, {}
+        return after, {kept: origin for kept, origin in sources.items() if origin is not None}
+
+    def log(self, bit, header, source=None):
         self.status |= 1 << bit
         self.maybe &= ~(1 << bit)
         if self.mask >> bit & 1:
             return
-        self.firsts = self._capture(bit, header)
+        self.firsts, self.sources = self._capture(bit, header, source)
         if not self.holds_first():
             self.pointer = bit
             self.held = True
@@ -111,9 +133,12 @@ class Aer:
         else:
             self.maybe |= (1 << bit) & ~self.status
             if not self.mask >> bit & 1:
-                self.firsts |= self._capture(bit, header)
+                # The records kept as they were keep their sources
+                records, _ = self._capture(bit, header)
+                self.firsts |= records
         if len(self.firsts) > self.FIRSTS_MAX:
             self.firsts = {(True, None, None)}
+            self.sources = {}
 
     def unlog(self, bit):
         """An error already logged that the design may not have reported."""
@@ -171,6 +196,7 @@ class Aer:
         self.header = list(header)
         self.held = bool(self.status >> pointer & 1)
         self.firsts = {(self.held, pointer, header)}
+        self.sources = {(self.held, pointer, header): SEEN} if self.held else {}
         return wrong
 
     def write(self, rel, bm, data):
@@ -182,12 +208,17 @@ class Aer:
                 self.held = False
             left = self.status | self.maybe
             released = set()
+            sources = {}
             for held, pointer, logged in self.firsts:
+                record = (held, pointer, logged)
                 if held and (clear >> pointer & 1 if pointer is not None
                              else not left):
                     held = False
+                elif record in self.sources:
+                    sources[record] = self.sources[record]
                 released.add((held, pointer, logged))
             self.firsts = released
+            self.sources = sources
         elif rel == 0x08:
             self.mask = (self.mask & ~(bm & UNC_MASK)) | (data & bm & UNC_MASK)
         elif rel == 0x0C:
@@ -262,6 +293,18 @@ def link_reset_settle(env):
                 env.ep.cfg.aer[read["func"]].may_log(UNX_COMP, None)
 
 
+def expected_first(env, send, args):
+    """First error and header log of a function that every record agrees on,
+    as 'pointer dw0 dw1 dw2 dw3', or 'free' when the outcome is open."""
+    records = env.ep.cfg.aer[int(args[0], 0)].firsts
+    if len(records) != 1:
+        return "free"
+    held, pointer, header = next(iter(records))
+    if not held or pointer is None or header is None:
+        return "free"
+    return "%d %s" % (pointer, " ".join("%08x" % dw for dw in header))
+
+
 def scrub_events(env, send, args):
     """IRQ_STATUS bit 5 as the model has it: a scrub follows every entry into
     ERROR and every function-level reset since the last clear."""
@@ -277,5 +320,6 @@ def scrub_events(env, send, args):
 COMMANDS = {
     "aer_rd": readback_read,
     "aer_seen": readback_seen,
+    "aer_expect": expected_first,
     "scrub_events": scrub_events,
 }

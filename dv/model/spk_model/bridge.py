@@ -53,7 +53,7 @@ def _mem_wr(args):
     prot = _prot(args[3], f)
     opts = _opts(args[4:])
     kw = {}
-    for name in ("fbe", "lbe", "key_set", "counter", "discard", "address"):
+    for name in ("fbe", "lbe", "key_set", "counter", "discard", "address", "requester"):
         if name in opts:
             kw[name] = _int(opts[name])
     if "bad_tag" in opts:
@@ -86,15 +86,13 @@ def _mmio_w(args):
     words = args[6:]
     beats = [(int(words[i], 16), int(words[i + 1], 16)) for i in range(0, len(words), 2)]
     started = env.mmio_write(func, addr, length, size, burst, beats, first)
-    if env.mmio_slverr and func < env.p.func_n:
-        env.mmio_slverr -= 1
-        # The response of a write started before link_reset is discarded
-        logged = started is not False
-        if logged:
-            env.ep.log_error(func, aer.COMP_ABORT)
-        env.mmio_responses.append((func if env.ep.cfg.exists(func) else 0, logged))
-        return "slverr"
-    env.mmio_responses.append((func, False))
+    return {2: "slverr", 3: "decerr"}.get(env.mmio_write_response(func, started), "ok")
+
+
+def _mmio_b_plan(args):
+    """B responses of the next MMIO writes in AXI order: 0 OKAY, 2 SLVERR,
+    3 DECERR."""
+    env.mmio_b_plan = [_int(a) for a in args]
     return "ok"
 
 
@@ -445,6 +443,7 @@ COMMANDS = {
     "latency_label": lambda a: setattr(env, "latency_label", " ".join(a)) or "ok",
     "tx": lambda a: env.tx_tlp(bytes.fromhex(a[0]), _int(a[1])) or "ok",
     "mmio_w": _mmio_w,
+    "mmio_b_plan": _mmio_b_plan,
     "mmio_b": lambda a: env.mmio_b() or "ok",
     "mmio_ar": _mmio_ar,
     "mmio_r_error": _mmio_r_error,

@@ -119,12 +119,12 @@ class Endpoint:
     # ------------------------------------------------------------------------
     # Error logging and messages
     # ------------------------------------------------------------------------
-    def log_error(self, f, bit, header=None, ca_sent=False):
+    def log_error(self, f, bit, header=None, ca_sent=False, source=None):
         if f is None or not (f < self.p.func_n and self.cfg.exists(f)):
             f = 0
         record = self.cfg.aer[f]
         fn = self.cfg.funcs[f]
-        record.log(bit, header)
+        record.log(bit, header, source)
         fatal = bool(record.sever >> bit & 1)
         fn.devsta_err |= aer.DEVSTA_FED if fatal else aer.DEVSTA_NFED
         if bit == aer.UNSUP:

@@ -10,7 +10,7 @@ from . import aer, hold, tlps, wire
 from .endpoint import RX, TX, Disposition, Endpoint, first_byte_lower, logged_header
 
 HOST_RID = 0x0000
-RESP_OKAY, RESP_SLVERR = 0, 2
+RESP_OKAY, RESP_SLVERR, RESP_DECERR = 0, 2, 3
 
 
 class Environment:
@@ -69,6 +69,8 @@ class Environment:
         self.latency_size = {}
         self.fenced_ever = set()
         self.mmio_slverr = 0
+        self.mmio_b_plan = []
+        self.mmio_w_header = None
         self.mmio_responses = []
         self.discards_of = {}
         self.aborts_of = {}
@@ -421,14 +423,19 @@ class Environment:
         still happen, and what was refused must not."""
         self.fenced_ever.add(f)
         self.state_before_fence.pop(f, None)
-        busy = any(e["func"] == f for e in self.mmio_writes + self.mmio_reads)
-        busy = busy or any(e.get("func") == f or (e.get("disp") is not None
-                                                  and e["disp"].func == f)
-                           for e in self.pending.values())
-        if busy:
-            # A purge CA or a late read's CA logs a completer abort at a time
-            # the model does not know
-            self.ep.cfg.aer[f].may_log(aer.COMP_ABORT, None)
+        # A purged non-posted request, and a read whose data returns after the
+        # fence, end with a CA completion. Its completer abort is logged with
+        # the request's header at a time the model does not know.
+        aborting = [e["disp"] for e in self.pending.values()
+                    if e.get("func") == f or e["disp"].func == f]
+        aborting += [self.sent[e["ident"]]["disp"] for e in self.mmio_reads
+                     if e["func"] == f and e["ident"] in self.sent]
+        headers = []
+        for disp in aborting:
+            header = logged_header(disp)
+            if header not in headers:
+                headers.append(header)
+                self.ep.cfg.aer[f].may_log(aer.COMP_ABORT, header)
         for entry in self.ep.msix_out:
             if entry["func"] == f:
                 entry["optional"] = True
@@ -690,9 +697,10 @@ class Environment:
     bus = 0x02
 
     def mem_write(self, f, offset, data, stream=None, fbe=None, lbe=None, key_set=None,
-                  counter=None, bad_tag=False, discard=0, address=None, poison=False):
+                  counter=None, bad_tag=False, discard=0, address=None, poison=False,
+                  requester=HOST_RID):
         addr = self.ep.cfg.func_bar(f) + offset if address is None else address
-        tlp = tlps.mem_write(HOST_RID, addr, data, fbe=fbe, lbe=lbe)
+        tlp = tlps.mem_write(requester, addr, data, fbe=fbe, lbe=lbe)
         tlp.ep = int(poison)
         return self.protect(tlp, stream, key_set, counter, bad_tag, discard)
 
@@ -927,7 +935,9 @@ class Environment:
     # ------------------------------------------------------------------------
     def mmio_write(self, func, addr, length, size, burst, beats, first_cycle):
         """beats: list of (data int, strobe int) as they left the block. Returns
-        False for a write started before a reset, whose response is discarded."""
+        False for a write started before a reset, whose response is discarded.
+        mmio_w_header is left as the received header of the write matched."""
+        self.mmio_w_header = None
         if not self.mmio_writes and self.tolerated():
             self.note("MMIO write after a reset at %#x" % addr)
             return False
@@ -949,6 +959,9 @@ class Environment:
                            "and then not delivered" % (addr, func))
                 return True
         self.mmio_writes.pop(0)
+        sent = self.sent.get(exp["ident"])
+        if sent is not None and sent["disp"].tlp is not None:
+            self.mmio_w_header = logged_header(sent["disp"])
         self.check("passed_by" not in exp or (func, addr) != (exp["func"], exp["addr"]),
                    "MMIO write at %#x function %d after DMA read data at %#x that waited for it"
                    % (addr, func, exp.get("passed_by", 0)))
@@ -986,6 +999,25 @@ class Environment:
         self.mmio_w_seen += 1
         self.release_latency(exp["ident"], first_cycle, "MMIO write")
         return True
+
+    def mmio_write_response(self, func, started):
+        """B response of the write just matched: the next of mmio_b_plan, or
+        SLVERR while mmio_slverr counts. An error response is logged with the
+        write's own header, except for a write started before link_reset."""
+        resp = RESP_OKAY
+        if func < self.p.func_n and self.mmio_b_plan:
+            resp = self.mmio_b_plan.pop(0)
+        elif func < self.p.func_n and self.mmio_slverr:
+            self.mmio_slverr -= 1
+            resp = RESP_SLVERR
+        if resp == RESP_OKAY:
+            self.mmio_responses.append((func, False))
+            return resp
+        logged = started is not False
+        if logged:
+            self.ep.log_error(func, aer.COMP_ABORT, self.mmio_w_header, source=aer.ORDERED)
+        self.mmio_responses.append((func if self.ep.cfg.exists(func) else 0, logged))
+        return resp
 
     def mmio_b(self):
         self.mmio_b_done += 1
