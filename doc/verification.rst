@@ -147,6 +147,9 @@ top-cpl-end-held, top-cpl-end-held-small       A 4-beat read ended by UR, CA or 
 top-aer-mmio-header, top-aer-mmio-header-small Header log of MMIO reads that end with SLVERR or DECERR
                                                and of MSI-X table accesses of the wrong size, for the PF
                                                and for a VF whose BAR0 is above 4 GiB
+top-aer-mmio-write, top-aer-mmio-write-small   Header log of MMIO writes answered with SLVERR or DECERR,
+                                               alone, among writes of other functions and failing
+                                               reads, on a stream, and behind a first error
 top-lock-cfg-race, top-lock-cfg-race-small     A configuration write of an error-class field against
                                                LOCK of its function, the CMD write at each offset from 2
                                                cycles after to 6 cycles before the write
@@ -322,6 +325,18 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   longer read. It also reads and writes the MSI-X table with 2 and 3 DW
   requests that the table does not serve. Each header log must hold the
   request's own header, with DW 3 zero for a 3 DW header.
+- top-aer-mmio-write answers a clear MWr of 4 DW at BAR0 offset 0x6040 of
+  the PF and of VF 1 (VF BAR0 at 0x40_0000_0000) with SLVERR and then with
+  DECERR. The host writes with requester ID 0x0008, so the header logs must
+  read 40000004 000800FF 80006040 00000000 and 60000004 000800FF 00000040
+  00006040. Nine writes of six functions, 4 to 128 bytes long and one without
+  an enabled byte, then wait 20 to 60 cycles for their B responses while two
+  MMIO reads end with SLVERR, and each function must log the header of its
+  own first error. A stream write of VF 2 in RUN logs its header without the
+  prefix. A write error behind a first error that was read back sets
+  COMP_ABORT and leaves the pointer and header log unchanged. The model must
+  settle the first error of every function whose order is known, so a model
+  that accepts any header fails the test.
 - top-lock-cfg-race runs each offset from ``rst``. VF 2 is in CONFIG_UNLOCKED
   with stream 0 assigned by BIND, and a CfgWr0 of DW 0x48 with byte enables
   0x3 flips EXT_TAG. The testbench measures the cycles from a call to the

@@ -159,13 +159,14 @@ module spk_tb_mmio
       while (aw_queue.size() != 0 && w_bursts.size() != 0) begin
         addr_t a;
         longint first;
+        string resp;
         a = aw_queue.pop_front();
         first = w_first.pop_front();
         if (a.first < first) first = a.first;
-        // the model answers slverr for a write it wants refused
-        b_resps.push_back(py($sformatf("mmio_w %0d %0d %0d %0d %0d %0d%s", a.user, a.addr, a.len,
-                                       a.size, a.burst, first, w_bursts.pop_front())) == "slverr"
-                          ? 2'b10 : 2'b00);
+        // the model answers slverr or decerr for a write it wants refused
+        resp = py($sformatf("mmio_w %0d %0d %0d %0d %0d %0d%s", a.user, a.addr, a.len, a.size,
+                            a.burst, first, w_bursts.pop_front()));
+        b_resps.push_back(resp == "slverr" ? 2'b10 : resp == "decerr" ? 2'b11 : 2'b00);
         check(a.id == 0, "MMIO AWID not zero");
         check(a.user < 64, "MMIO AWUSER upper bits set");
         b_at.push_back(cycle + $urandom_range(latency_max, latency_min));

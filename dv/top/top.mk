@@ -23,7 +23,8 @@ TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh 
                 $(TOP_DIR)/spk_tb_tests_cpl.svh $(TOP_DIR)/spk_tb_tests_cpl_end.svh \
                 $(TOP_DIR)/spk_tb_tests_random_logs.svh $(TOP_DIR)/spk_tb_tests_resets.svh \
                 $(TOP_DIR)/spk_tb_tests_status.svh \
-                $(TOP_DIR)/spk_tb_tests_corner.svh $(TOP_DIR)/spk_tb_tests_scrub.svh
+                $(TOP_DIR)/spk_tb_tests_corner.svh $(TOP_DIR)/spk_tb_tests_scrub.svh \
+                $(TOP_DIR)/spk_tb_tests_aer_write.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -260,6 +261,12 @@ TOP_CASES += \
 TOP_CASES += \
     top-scrub-orphaned:large:113:400000 \
     top-scrub-orphaned-small:small:114:400000
+
+# Header log of MMIO writes answered with SLVERR or DECERR, alone, among
+# other writes and failing reads, on a stream and behind a first error
+TOP_CASES += \
+    top-aer-mmio-write:large:115:40000 \
+    top-aer-mmio-write-small:small:116:40000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
