@@ -362,11 +362,14 @@ Weaknesses found by tests, probes or reading the design:
   and header log of every function at the end of each epoch. It accepts as
   the first error any unmasked error that the function logged since its log
   was last free, because the model does not time the reporting units against
-  each other, and it accepts any header for an MMIO write with an error
-  response and for a purge's CA. Around `link_reset` it accepts either
-  outcome for the errors of TLPs whose last beat reached `s_rx` less than
-  256 cycles before it, and an unexpected completion in a function with a
-  DMA read open, because the model does not time the discard. A function
+  each other. Only MMIO write errors keep their order, that of their B
+  responses. For the CA of a purge or of a read fenced on AXI it accepts the
+  header of any non-posted request that the function had open at the fence,
+  because which of them the fence reaches depends on timing. Around
+  `link_reset` it accepts either outcome for the errors of TLPs whose last
+  beat reached `s_rx` less than 256 cycles before it, and an unexpected
+  completion in a function with a DMA read open, because the model does not
+  time the discard. A function
   bound to a failed stream is read only after its stream is up again,
   because its completions are dropped.
   No random event sends a discard TLP, so DISCARD_COUNT stays zero, and
