@@ -231,12 +231,51 @@ task automatic aer_write_after_first();
   aer_check(0);
 endtask
 
+// An MMIO read whose data returns after an Initiate FLR fenced its VF ends
+// with a CA completion, which logs the read's own header
+task automatic aer_write_fenced_read();
+  string answer, header;
+  string field[$];
+  string aborts_before[$], aborts_after[$];
+  int reads;
+  logic [31:0] value;
+  words(py("tx_counts 5"), aborts_before);
+  u_mmio.latency_min = 300;
+  u_mmio.latency_max = 300;
+  reads = u_mmio.reads;
+  answer = py("mem_rd 5 0x0300 8 c");
+  words(answer, field);
+  header = $sformatf("%s %s %s %s", field[5].substr(0, 7), field[5].substr(8, 15),
+                     field[5].substr(16, 23), field[5].substr(24, 31));
+  u_link.push(answer);
+  wait (u_mmio.reads != reads);
+  host($sformatf("cfg_wr 5 0x48 3 %0d", DEVCTL_RESET | 'h8000));
+  wait_idle();
+  u_mmio.latency_min = 1;
+  u_mmio.latency_max = 1;
+  for (int polls = 0; polls < 2000; polls++) begin
+    apb_read(REG_IF_STATUS + 16'(4 * 5), value);
+    if (!value[3]) break;
+  end
+  check(!value[3], "fenced read: reset of VF 5 never finished");
+  void'(py("flr_done 5"));
+
+  words(py("tx_counts 5"), aborts_after);
+  check(aborts_after[1].atoi() == aborts_before[1].atoi() + 1,
+        $sformatf("fenced read: %0d CA completions of VF 5, expected 1",
+                  aborts_after[1].atoi() - aborts_before[1].atoi()));
+  aer_write_read(5, "fenced read");
+  void'(aer_write_expect(5, AER_COMP_ABORT, header, "fenced read"));
+  aer_check(5);
+endtask
+
 task automatic test_aer_mmio_write();
   enumerate_high_vf_bar(6);
   aer_write_single();
   aer_write_outstanding();
   aer_write_stream();
   aer_write_after_first();
+  aer_write_fenced_read();
 endtask
 
 task automatic run_test_aer_write(input string name);
