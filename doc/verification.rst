@@ -149,7 +149,8 @@ top-aer-mmio-header, top-aer-mmio-header-small Header log of MMIO reads that end
                                                and for a VF whose BAR0 is above 4 GiB
 top-aer-mmio-write, top-aer-mmio-write-small   Header log of MMIO writes answered with SLVERR or DECERR,
                                                alone, among writes of other functions and failing
-                                               reads, on a stream, and behind a first error
+                                               reads, on a stream, and behind a first error, and of
+                                               the CA of a read fenced on AXI
 top-lock-cfg-race, top-lock-cfg-race-small     A configuration write of an error-class field against
                                                LOCK of its function, the CMD write at each offset from 2
                                                cycles after to 6 cycles before the write
@@ -334,7 +335,9 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   MMIO reads end with SLVERR, and each function must log the header of its
   own first error. A stream write of VF 2 in RUN logs its header without the
   prefix. A write error behind a first error that was read back sets
-  COMP_ABORT and leaves the pointer and header log unchanged. The model must
+  COMP_ABORT and leaves the pointer and header log unchanged. A read of VF 5
+  answered after 300 cycles, while an Initiate FLR fences the VF, must end
+  with one CA completion that logs the read's header as sent. The model must
   settle the first error of every function whose order is known, so a model
   that accepts any header fails the test.
 - top-lock-cfg-race runs each offset from ``rst``. VF 2 is in CONFIG_UNLOCKED
