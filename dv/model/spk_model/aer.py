@@ -266,8 +266,13 @@ def readback_seen(env, send, args):
         if done is None or not done.has_data():
             return "none"
         values[rel] = int.from_bytes(bytes(done.data)[:4], "little")
-    wrong = env.ep.cfg.aer[f].seen(values[0x04], values[0x18],
-                                   [values[rel] for rel in (0x1C, 0x20, 0x24, 0x28)])
+    record = env.ep.cfg.aer[f]
+    # An error of free outcome that the readback shows logged has raised the
+    # AER event too
+    if values[0x04] & record.maybe & UNC_MASK:
+        env.ep.aer_event = True
+    wrong = record.seen(values[0x04], values[0x18],
+                        [values[rel] for rel in (0x1C, 0x20, 0x24, 0x28)])
     return wrong or "ok"
 
 
