@@ -46,8 +46,8 @@ end
 // ----------------------------------------------------------------------------
 // Checks
 // ----------------------------------------------------------------------------
-// The model's first error of the function must be settled, and equal to the
-// given pointer and header when they are not empty.
+// The model's first error of the function must be settled, with the given
+// pointer, and equal to the given header when it is not empty
 function automatic string aer_write_expect(input int func, input int pointer,
                                            input string header, input string what);
   string expected;
@@ -58,6 +58,10 @@ function automatic string aer_write_expect(input int func, input int pointer,
     check(expected == $sformatf("%0d %s", pointer, header),
           $sformatf("%s: the model expects %s for function %0d, the specification %0d %s", what,
                     expected, func, pointer, header));
+  else
+    check(expected.substr(0, 2) == $sformatf("%0d ", pointer),
+          $sformatf("%s: the model expects %s for function %0d, first error %0d", what, expected,
+                    func, pointer));
   return expected;
 endfunction
 
