@@ -737,6 +737,7 @@ module tb;
   `include "spk_tb_tests_corner.svh"
   `include "spk_tb_tests_scrub.svh"
   `include "spk_tb_tests_aer_write.svh"
+  `include "spk_tb_tests_hold.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -764,6 +765,7 @@ module tb;
   localparam int GROUP_CORNER   = 16;
   localparam int GROUP_SCRUB    = 17;
   localparam int GROUP_AER_WRITE = 19;
+  localparam int GROUP_HOLD     = 18;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
@@ -773,6 +775,7 @@ module tb;
     if (corner_test(name)) return GROUP_CORNER;
     if (scrub_test(name)) return GROUP_SCRUB;
     if (aer_write_test(name)) return GROUP_AER_WRITE;
+    if (hold_test(name)) return GROUP_HOLD;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
           "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
@@ -929,6 +932,9 @@ module tb;
       GROUP_AER_WRITE:
         fork
           run_test_aer_write(test_name);
+      GROUP_HOLD:
+        fork
+          run_test_hold(test_name);
         join
       // The other fence tests, and any name that no group takes
       default:
