@@ -736,6 +736,7 @@ module tb;
   `include "spk_tb_tests_status.svh"
   `include "spk_tb_tests_corner.svh"
   `include "spk_tb_tests_scrub.svh"
+  `include "spk_tb_tests_hold_sweep.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -762,6 +763,7 @@ module tb;
   localparam int GROUP_STATUS   = 15;
   localparam int GROUP_CORNER   = 16;
   localparam int GROUP_SCRUB    = 17;
+  localparam int GROUP_HOLD_SWEEP = 20;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
@@ -770,6 +772,7 @@ module tb;
     if (status_test(name)) return GROUP_STATUS;
     if (corner_test(name)) return GROUP_CORNER;
     if (scrub_test(name)) return GROUP_SCRUB;
+    if (hold_sweep_test(name)) return GROUP_HOLD_SWEEP;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
           "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
@@ -922,6 +925,10 @@ module tb;
       GROUP_SCRUB:
         fork
           run_test_scrub(test_name);
+        join
+      GROUP_HOLD_SWEEP:
+        fork
+          run_test_hold_sweep(test_name);
         join
       // The other fence tests, and any name that no group takes
       default:

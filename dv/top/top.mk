@@ -24,6 +24,7 @@ TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh 
                 $(TOP_DIR)/spk_tb_tests_random_logs.svh $(TOP_DIR)/spk_tb_tests_resets.svh \
                 $(TOP_DIR)/spk_tb_tests_status.svh \
                 $(TOP_DIR)/spk_tb_tests_corner.svh $(TOP_DIR)/spk_tb_tests_scrub.svh
+TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_hold_sweep.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -260,6 +261,17 @@ TOP_CASES += \
 TOP_CASES += \
     top-scrub-orphaned:large:113:400000 \
     top-scrub-orphaned-small:small:114:400000
+
+# Host requests of VF 2 (CfgRd, CfgWr of an allowed and of a locked field,
+# clear MRd and MWr) at each offset from the CMD write of LOCK, STOP, UNLOCK
+# from CONFIG_LOCKED and UNLOCK from ERROR, with completions of function 1 on
+# s_rx in every cycle. Each case's stall of s_rx is held to 2 cycles above the
+# same requests without a command, and its outcome is checked against the
+# model. Two requests a beat apart, and a configuration read of VF 3 one to
+# four cycles ahead during LOCK, are swept as well.
+TOP_CASES += \
+    top-hold-sweep:large:115:4000000 \
+    top-hold-sweep-small:small:116:4000000
 
 define top_case
 .PHONY: test-$(word 1,$(1))

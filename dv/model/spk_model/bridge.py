@@ -459,6 +459,8 @@ COMMANDS = {
     "if_status": lambda a: "%08x %08x" % env.ep.if_status(_int(a[0])),
     "stream_status": lambda a: "%08x" % env.ep.stream_status(_int(a[0])),
     "discard_count": lambda a: "%d" % env.ep.discard_count,
+    "owed": lambda a: "%d" % env.owed(_int(a[0])),
+    "race_phase": lambda a: env.race_phase(_int(a[0])),
     "chk": lambda a: env.check(a[0] == "1", " ".join(a[1:])) and "ok" or "ok",
     "note": lambda a: env.note(" ".join(a)) or "ok",
     "idle": lambda a: ", ".join(env.idle()) or "idle",

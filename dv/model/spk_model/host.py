@@ -1912,6 +1912,25 @@ class Environment:
                         % (len(messages), messages[0]["func"]))
         return left
 
+    def owed(self, f):
+        """What the block still owes for the requests of function f: MMIO
+        transfers, completions and error messages that must come."""
+        count = sum(1 for e in self.mmio_writes + self.mmio_reads
+                    if e["func"] == f and not e.get("optional"))
+        count += sum(1 for e in self.pending.values() if not e.get("may_drop") and (
+            e.get("func") == f or (e.get("disp") is not None and e["disp"].func == f)))
+        count += sum(1 for e in self.ep.messages if e["func"] == f and not e["optional"])
+        return count
+
+    def race_phase(self, ident):
+        """How a request that met LOCK, STOP or UNLOCK of its function was
+        decided: as it arrived, held, still open, or the same either way."""
+        for race in self.races + ([self.race] if self.race is not None else []):
+            for record in race.records:
+                if record["ident"] == ident:
+                    return record["phase"] or "open"
+        return "same"
+
     def describe(self, entry):
         disp = entry.get("disp")
         if disp is None or disp.tlp is None:
