@@ -163,6 +163,7 @@ class Race:
         self.records = []
         self.world = None
         self.ended = False
+        self.followers = []
 
     def open(self):
         return not self.ended
@@ -289,6 +290,23 @@ class Race:
             self.end()
         for record in records:
             env.decide_again(record)
+        # A configuration write of the function taken after the command had
+        # ended follows the held requests in link order, so it is applied again
+        for f, offset, be, value, bus in self.followers:
+            env.ep.config_write(f, offset, be, value, bus)
+        if not self.unresolved():
+            self.followers = []
+
+    def follow(self, disp):
+        """A request decided after the command had ended, while requests that
+        met the command are still undecided."""
+        tlp = disp.tlp
+        if (not self.ended or not self.unresolved() or tlp is None or disp.func != self.func
+                or disp.action != "cfg" or tlps.kind(tlp) != "cfgwr"):
+            return
+        self.followers.append((self.func, tlp.address & 0xFFC, tlp.first_be,
+                               int.from_bytes(bytes(tlp.data[:4]), "little"),
+                               tlp.completer_id.bus))
 
     def end(self):
         """The command has ended in the design, before the testbench saw it."""

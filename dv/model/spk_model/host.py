@@ -344,6 +344,8 @@ class Environment:
                                            disp.action, disp.reason))
         if race is not None:
             race.offer(ident, data, disp, snapshot, tuple(waiting) + tuple(self.waiting))
+        for earlier in self.races:
+            earlier.follow(disp)
         if disp.credits is not None:
             credits = disp.credits
         else:
