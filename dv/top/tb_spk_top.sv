@@ -738,6 +738,7 @@ module tb;
   `include "spk_tb_tests_scrub.svh"
   `include "spk_tb_tests_aer_write.svh"
   `include "spk_tb_tests_hold.svh"
+  `include "spk_tb_tests_hold_sweep.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -764,8 +765,9 @@ module tb;
   localparam int GROUP_STATUS   = 15;
   localparam int GROUP_CORNER   = 16;
   localparam int GROUP_SCRUB    = 17;
-  localparam int GROUP_AER_WRITE = 19;
   localparam int GROUP_HOLD     = 18;
+  localparam int GROUP_AER_WRITE = 19;
+  localparam int GROUP_HOLD_SWEEP = 20;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
@@ -776,6 +778,7 @@ module tb;
     if (scrub_test(name)) return GROUP_SCRUB;
     if (aer_write_test(name)) return GROUP_AER_WRITE;
     if (hold_test(name)) return GROUP_HOLD;
+    if (hold_sweep_test(name)) return GROUP_HOLD_SWEEP;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
           "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
@@ -932,9 +935,14 @@ module tb;
       GROUP_AER_WRITE:
         fork
           run_test_aer_write(test_name);
+        join
       GROUP_HOLD:
         fork
           run_test_hold(test_name);
+        join
+      GROUP_HOLD_SWEEP:
+        fork
+          run_test_hold_sweep(test_name);
         join
       // The other fence tests, and any name that no group takes
       default:
