@@ -111,7 +111,7 @@ unless the small build is named.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Unit tests, both builds | every unit test passes | all pass | `make test` |
-| Top-level tests | 113 top-level test targets, both builds and both simulators; all pass except the receive idle result of test-top-perf-posted, listed under known issues | all pass | `make test` |
+| Top-level tests | 119 top-level test targets, both builds and both simulators; all pass except the receive idle result of test-top-perf-posted, listed under known issues | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
 | Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
@@ -452,10 +452,6 @@ Weaknesses found by tests, probes or reading the design:
   24 pass. Seeds 8021 and 8026 fail on the two faults of the model listed
   above, and no run failed an assertion (section 10 of
   [doc/extra_seeds.rst](doc/extra_seeds.rst)).
-- A request of a function that arrives between the end of the quiescence
-  count of its LOCK, STOP or UNLOCK and the end of the command is held in
-  the router, and the TLPs received behind it wait with it, for about six
-  cycles. The stall target is measured with no traffic to that function.
 - During `link_reset`, R beats of a read whose data had all arrived and
   verified may leave with OKAY and data rather than SLVERR.
 - The reference model accepts a DMA request of a function either taken or
