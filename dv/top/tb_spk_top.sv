@@ -736,7 +736,9 @@ module tb;
   `include "spk_tb_tests_status.svh"
   `include "spk_tb_tests_corner.svh"
   `include "spk_tb_tests_scrub.svh"
+  `include "spk_tb_tests_aer_write.svh"
   `include "spk_tb_tests_hold.svh"
+  `include "spk_tb_tests_hold_sweep.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -764,6 +766,8 @@ module tb;
   localparam int GROUP_CORNER   = 16;
   localparam int GROUP_SCRUB    = 17;
   localparam int GROUP_HOLD     = 18;
+  localparam int GROUP_AER_WRITE = 19;
+  localparam int GROUP_HOLD_SWEEP = 20;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
@@ -772,7 +776,9 @@ module tb;
     if (status_test(name)) return GROUP_STATUS;
     if (corner_test(name)) return GROUP_CORNER;
     if (scrub_test(name)) return GROUP_SCRUB;
+    if (aer_write_test(name)) return GROUP_AER_WRITE;
     if (hold_test(name)) return GROUP_HOLD;
+    if (hold_sweep_test(name)) return GROUP_HOLD_SWEEP;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
           "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
@@ -926,9 +932,17 @@ module tb;
         fork
           run_test_scrub(test_name);
         join
+      GROUP_AER_WRITE:
+        fork
+          run_test_aer_write(test_name);
+        join
       GROUP_HOLD:
         fork
           run_test_hold(test_name);
+        join
+      GROUP_HOLD_SWEEP:
+        fork
+          run_test_hold_sweep(test_name);
         join
       // The other fence tests, and any name that no group takes
       default:
