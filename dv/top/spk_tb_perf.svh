@@ -385,7 +385,7 @@ endtask
 // space, which takes one request per cycle. Its beat carries data, so it is
 // not idle, and each event keeps the limit of PERF_STALL_LIMIT.
 localparam int PERF_PAST_END = -100;
-localparam int PERF_PITCH = 10 / SEG_N;
+localparam int PERF_PITCH    = 10 / SEG_N;
 
 int perf_reads = 0;
 int perf_reads_clear = 0;

@@ -6,15 +6,15 @@ function automatic bit hold_test(input string name);
   return name == "top-hold-stall" || name == "top-hold-stall-small";
 endfunction
 
-localparam int HOLD_RUNNER = 1;
-localparam int HOLD_FUNC = 2;
-localparam int HOLD_READS = 16;
-localparam int HOLD_STEADY = 400;
-localparam int HOLD_SETTLE = 64;
-localparam int HOLD_OFFSETS = 30;
-localparam int HOLD_PAST_END = 4;
+localparam int HOLD_RUNNER     = 1;
+localparam int HOLD_FUNC       = 2;
+localparam int HOLD_READS      = 16;
+localparam int HOLD_STEADY     = 400;
+localparam int HOLD_SETTLE     = 64;
+localparam int HOLD_OFFSETS    = 30;
+localparam int HOLD_PAST_END   = 4;
 localparam int HOLD_OFFSET_CAP = 200;
-localparam int HOLD_PITCH = 4 / SEG_N;
+localparam int HOLD_PITCH      = 4 / SEG_N;
 
 // ----------------------------------------------------------------------------
 // Traffic and monitors
