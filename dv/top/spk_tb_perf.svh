@@ -383,7 +383,7 @@ endtask
 // most one completion start, which the receive path takes in one cycle, and
 // it leaves the beat stream at the router for the queue of the configuration
 // space, which takes one request per cycle. Its beat carries data, so it is
-// not idle, and each event keeps the limit of PERF_STALL_LIMIT.
+// not idle, and each event keeps the specification's limit, PERF_STALL_LIMIT.
 localparam int PERF_PAST_END = -100;
 localparam int PERF_PITCH    = 10 / SEG_N;
 
@@ -524,6 +524,7 @@ task automatic perf_event_read(input string name, input int op, input int func, 
         $sformatf("%s: CfgRd0 header at %0d, completion %0d, command end at %0d", name,
                   header_at, read_stream, end_at));
 endtask
+
 // Offsets of the read, one event per round. LOCK of the idle spare function
 // decides a few cycles after the CMD write, and UNLOCK once the function has
 // been quiescent for 3 cycles after its scrub, so most UNLOCK reads count from
@@ -598,9 +599,11 @@ task automatic test_perf_events(input int rounds, input int writes, input int re
       check(now_new, $sformatf("UNLOCK round %0d: CfgRd0 taken after the command ended, completion %0d",
                                round, read_stream));
     end
-    if (from_scrub) header_at -= scrub_at;
-    if (last_new[1] == 0 && now_new && header_at == last_header[1] + 1) flips[1]++;
-    last_new[1] = now_new;
+    if (from_scrub) begin
+      header_at -= scrub_at;
+      if (last_new[1] == 0 && now_new && header_at == last_header[1] + 1) flips[1]++;
+    end
+    last_new[1] = from_scrub ? int'(now_new) : -1;
     last_header[1] = header_at;
   end
   wait_idle(writes * 64);
@@ -617,9 +620,9 @@ task automatic test_perf_events(input int rounds, input int writes, input int re
                   u_link.rx_sent - sent_before, 2 * reads, perf_reads));
   check(perf_events == 3 * rounds, $sformatf("%0d events of %0d", perf_events, 3 * rounds));
 
-  // Reads at the CMD write and after the end, and one taken the cycle after a
-  // read that met the old state and meeting the new state itself, which is
-  // the read that met the decision
+  // Each command needs a read at its CMD write, one after its end, and one
+  // that met the new state a cycle after a read that met the old state. That
+  // read met the decision.
   for (int i = 0; i < 2; i++) begin
     $display("PERF %s reads: %0d at the CMD write, %0d after the end, %0d at the decision",
              i == 0 ? "LOCK" : "UNLOCK", first[i], after_end[i], flips[i]);

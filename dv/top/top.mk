@@ -272,8 +272,8 @@ TOP_CASES += \
 # A CfgRd0 of a VF put on s_rx at each offset from the CMD write of its LOCK
 # and UNLOCK, under completion traffic that fills every cycle
 TOP_CASES += \
-    top-hold-stall:large:115:400000 \
-    top-hold-stall-small:small:116:400000
+    top-hold-stall:large:115:370000 \
+    top-hold-stall-small:small:116:160000
 
 # Host requests of VF 2 (CfgRd, CfgWr of an allowed and of a locked field,
 # clear MRd and MWr) at each offset from the CMD write of LOCK, STOP, UNLOCK
