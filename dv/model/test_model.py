@@ -2047,6 +2047,27 @@ def mmio_write_errors_keep_their_order():
 
 
 @case
+def read_error_left_open_by_link_reset():
+    env = high_vf_environment()
+    read = tlps.mem_read(0, 0x4000003000, 20, 12)
+    env.submit(tlps.pack(read))
+    assert env.mmio_read_error(1, 0x3000, 2)
+    record = env.ep.cfg.aer[1]
+    assert record.status == 1 << aer.COMP_ABORT and record.maybe == 0
+    env.mmio_responses_lost()
+    assert record.status == 0 and record.maybe == 1 << aer.COMP_ABORT
+    assert record.seen(0, 0, [0] * 4) == ""
+
+    # an error whose completion has left stays logged
+    read = tlps.mem_read(0, 0x4000003100, 4, 13)
+    env.submit(tlps.pack(read))
+    assert env.mmio_read_error(1, 0x3100, 3)
+    env.pending.clear()
+    env.mmio_responses_lost()
+    assert record.status == 1 << aer.UNSUP and record.maybe == 0
+
+
+@case
 def purge_abort_names_its_request():
     env = high_vf_environment()
     read = tlps.mem_read(0, 0x4000002000, 8, 11)

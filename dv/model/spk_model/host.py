@@ -1027,12 +1027,24 @@ class Environment:
             self.mmio_responses.pop(0)
 
     def mmio_responses_lost(self):
-        """link_reset discards the responses of MMIO writes still on AXI, so an
-        error response that the model logged may never be logged."""
+        """link_reset discards the responses of MMIO transfers still on AXI, so
+        an error response that the model logged may never be logged."""
         for index, (f, logged) in enumerate(self.mmio_responses):
             if logged:
                 self.ep.cfg.aer[f].unlog(aer.COMP_ABORT)
             self.mmio_responses[index] = (f, False)
+
+        # A read error is logged here when its AR is taken, but the block logs
+        # it at the failing R beat, which link_reset may discard. Until its
+        # error completion has been seen, the error is therefore free.
+        for entry in self.pending.values():
+            if entry["kind"] != "mmio_read" or "error_at" not in entry:
+                continue
+            f = entry["func"]
+            if not (f < self.p.func_n and self.ep.cfg.exists(f)):
+                f = 0
+            bit = aer.COMP_ABORT if entry["error_status"] == tlps.CPL_CA else aer.UNSUP
+            self.ep.cfg.aer[f].unlog(bit)
 
     def acc_byte(self, func, addr):
         if (func, addr) not in self.acc_mem:
