@@ -60,6 +60,21 @@ function automatic string sweep_command_name(input int command);
   endcase
 endfunction
 
+// State each command starts from, and the command whose start state is the
+// state it leaves
+function automatic string sweep_state_name(input int command);
+  case (command)
+    SWEEP_LOCK: return "CONFIG_UNLOCKED";
+    SWEEP_STOP: return "RUN";
+    SWEEP_UNLOCK_LOCKED: return "CONFIG_LOCKED";
+    default: return "ERROR";
+  endcase
+endfunction
+
+function automatic int sweep_after(input int command);
+  return command == SWEEP_LOCK ? SWEEP_UNLOCK_LOCKED : SWEEP_LOCK;
+endfunction
+
 function automatic int sweep_opcode(input int command);
   case (command)
     SWEEP_LOCK: return OP_LOCK;
@@ -338,6 +353,7 @@ endfunction
 // ----------------------------------------------------------------------------
 int sweep_serial = 0;
 int sweep_baseline[SWEEP_COMMANDS][SWEEP_KINDS][SWEEP_VARIANTS];
+int sweep_baseline_start[SWEEP_COMMANDS][SWEEP_KINDS][SWEEP_VARIANTS];
 int sweep_worst[SWEEP_COMMANDS][SWEEP_KINDS][SWEEP_VARIANTS];
 int sweep_worst_at[SWEEP_COMMANDS][SWEEP_KINDS][SWEEP_VARIANTS];
 int sweep_cases[SWEEP_COMMANDS][SWEEP_KINDS][SWEEP_VARIANTS];
@@ -484,9 +500,10 @@ task automatic sweep_case(input int command, input int kind, input int variant, 
   failed = sweep_model_failures() != failures_before || sv_failed != sv_before
       || u_dut.u_top_chk.failures != chk_before;
   verdict = failed ? ", FAILED" : "";
-  $display("HOLD %s %s %s k %0d: offered %0d taken %0d end %0d, stall %0d, %0d cycles without a beat, requests %s, state %0d cause %0d, CMD_STATUS %0d%s",
-           with_command ? sweep_command_name(command) : "baseline", sweep_kind_name(kind),
-           sweep_variant_name(variant), reached,
+  $display("HOLD %s %s %s k %0d: CMD write at cycle %0d, offered %0d taken %0d end %0d, stall %0d, %0d cycles without a beat, requests %s, state %0d cause %0d, CMD_STATUS %0d%s",
+           with_command ? sweep_command_name(command) : {"baseline in ", sweep_state_name(command)},
+           sweep_kind_name(kind),
+           sweep_variant_name(variant), reached, write_at,
            sweep_offered.size() == count ? sweep_offered[count-1] - write_at : -1,
            sweep_taken.size() == count ? sweep_taken[count-1] - write_at : -1, ended - write_at,
            stall, sweep_gaps, phases, if_value[1:0], if_value[18:16], status, verdict);
@@ -499,11 +516,16 @@ task automatic sweep_offsets(input int command, input int kind, input int varian
   int reached, stall, baseline, after, excess;
   bit past_end, failed, hit;
 
-  // baseline at two phases of the completions
+  // A held request is decided under the state that the command leaves, and a
+  // locked-field write that sends its function to ERROR costs a cycle of its
+  // own there. The baseline is therefore the worse of the same requests in the
+  // start state and in the state left, each at two phases of the completions.
   baseline = 0;
-  for (int offset = 0; offset < 2; offset++) begin
-    sweep_case(command, kind, variant, offset, 0, reached, stall, past_end, failed);
+  for (int offset = 0; offset < 4; offset++) begin
+    sweep_case(offset < 2 ? command : sweep_after(command), kind, variant, offset % 2, 0,
+               reached, stall, past_end, failed);
     if (stall > baseline) baseline = stall;
+    if (offset == 1) sweep_baseline_start[command][kind][variant] = baseline;
   end
   sweep_baseline[command][kind][variant] = baseline;
   sweep_worst[command][kind][variant] = -1000;
@@ -546,10 +568,11 @@ task automatic sweep_summary();
     for (int kind = 0; kind < SWEEP_KINDS; kind++)
       for (int variant = 0; variant < SWEEP_VARIANTS; variant++)
         if (sweep_cases[command][kind][variant] != 0)
-          $display("HOLD SUMMARY %-26s %-14s %-18s offsets 0 to %0d, %0d cases, baseline %0d, worst %0d at k %0d, %0d failed",
+          $display("HOLD SUMMARY %-26s %-14s %-18s offsets 0 to %0d, %0d cases, baseline %0d (%0d in the start state), worst %0d at k %0d, %0d failed",
                    sweep_command_name(command), sweep_kind_name(kind),
                    sweep_variant_name(variant), sweep_last_offset[command][kind][variant],
                    sweep_cases[command][kind][variant], sweep_baseline[command][kind][variant],
+                   sweep_baseline_start[command][kind][variant],
                    sweep_worst[command][kind][variant], sweep_worst_at[command][kind][variant],
                    sweep_failures[command][kind][variant]);
 endtask
