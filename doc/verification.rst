@@ -150,6 +150,10 @@ top-aer-mmio-header, top-aer-mmio-header-small Header log of MMIO reads that end
 top-lock-cfg-race, top-lock-cfg-race-small     A configuration write of an error-class field against
                                                LOCK of its function, the CMD write at each offset from 2
                                                cycles after to 6 cycles before the write
+top-hold-sweep, top-hold-sweep-small           Host requests of a VF at each offset from the CMD write of
+                                               LOCK, STOP and UNLOCK under completions at full rate, the
+                                               stall of ``s_rx`` against the same requests without the
+                                               command, and every outcome
 top-stream-frame, top-stream-frame-small       Stream writes whose frame is shorter or longer than their
                                                Length, then the next write of the sub-stream
 top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start
@@ -332,6 +336,30 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   takes the outcome from the write's completion and checks the LOCK status,
   IF_STATUS and a DEVCTL read against it. The snapshot, which the model does
   not hold, is judged from the registers.
+- top-hold-sweep runs 16 reads of 512 bytes of function 1 in RUN on stream 0,
+  answered with completions of 64 bytes, so that ``s_rx`` carries a beat in
+  every cycle. VF 2 gets a CfgRd, a CfgWr of DEVCTL CERE (allowed while
+  locked), a CfgWr of DEVCTL EXT_TAG (error class), or a clear MRd or MWr of
+  its BAR0, first offered k cycles after the CMD write of LOCK, STOP, UNLOCK
+  from CONFIG_LOCKED or UNLOCK from ERROR entered by FAIL. Offsets run from 0
+  until the request has come after the end of the command three times, and
+  at least to 30. The testbench keeps one TLP queued for the link and starts
+  the CMD write in the cycle that puts the request on a completion boundary.
+  A case that misses its offset is run again. The stall is the number of
+  cycles with ``s_rx_valid`` high and ``s_rx_ready`` low from the CMD write to
+  32 cycles after the later of the command's end and the last request taken.
+  It may exceed by at most 2 the worst of the same requests without a
+  command, run twice in the state the command starts from and twice in the
+  state it leaves, because a held request is decided under the new state and
+  a locked-field write that sends its function to ERROR costs a cycle of its
+  own. The stall is reported on the result line top-hold-sweep-stall. The
+  model takes each outcome that section 10.3 of the specification allows
+  from the completions and the transfers at ``m_mmio``, and checks the
+  command status, IF_STATUS, DEVCTL and the AER status read back against it.
+  After LOCK, snapshot word 1 must match DEVCTL. Two requests a beat apart
+  are swept in the same way, and during LOCK a CfgRd of VF 3 offered one to
+  four cycles ahead of the request keeps the configuration space busy
+  around the decision.
 - top-stream-frame sends a stream MWr of Length 16 DW to VF 1 in RUN whose
   frame is 4, 8 or 20 bytes short or 4 or 8 bytes long, with the counter
   that the sub-stream expects next, followed at once or once the link is
