@@ -736,6 +736,8 @@ module tb;
   `include "spk_tb_tests_status.svh"
   `include "spk_tb_tests_corner.svh"
   `include "spk_tb_tests_scrub.svh"
+  `include "spk_tb_tests_aer_write.svh"
+  `include "spk_tb_tests_hold.svh"
   `include "spk_tb_tests_hold_sweep.svh"
 
   // --------------------------------------------------------------------------
@@ -763,6 +765,8 @@ module tb;
   localparam int GROUP_STATUS   = 15;
   localparam int GROUP_CORNER   = 16;
   localparam int GROUP_SCRUB    = 17;
+  localparam int GROUP_HOLD     = 18;
+  localparam int GROUP_AER_WRITE = 19;
   localparam int GROUP_HOLD_SWEEP = 20;
 
   function automatic int group_of(input string name);
@@ -772,6 +776,8 @@ module tb;
     if (status_test(name)) return GROUP_STATUS;
     if (corner_test(name)) return GROUP_CORNER;
     if (scrub_test(name)) return GROUP_SCRUB;
+    if (aer_write_test(name)) return GROUP_AER_WRITE;
+    if (hold_test(name)) return GROUP_HOLD;
     if (hold_sweep_test(name)) return GROUP_HOLD_SWEEP;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
@@ -925,6 +931,14 @@ module tb;
       GROUP_SCRUB:
         fork
           run_test_scrub(test_name);
+        join
+      GROUP_AER_WRITE:
+        fork
+          run_test_aer_write(test_name);
+        join
+      GROUP_HOLD:
+        fork
+          run_test_hold(test_name);
         join
       GROUP_HOLD_SWEEP:
         fork
