@@ -452,6 +452,19 @@ Weaknesses found by tests, probes or reading the design:
   24 pass. Seeds 8021 and 8026 fail on the two faults of the model listed
   above, and no run failed an assertion (section 10 of
   [doc/extra_seeds.rst](doc/extra_seeds.rst)).
+- The MMIO master clears its queue of error events on `link_reset`, so an
+  MMIO read or write error whose R or B beat was taken one or two cycles
+  before `link_reset` can go unlogged. Section 11.2 discards the responses of
+  transfers still open at the reset but does not say whether an error
+  already received may be lost. The reference model accepts either outcome.
+- The proof that every read tag retires exactly once leaves the poisoned
+  flag of a completion lookup undriven in its harness, and the proof script
+  fixes such inputs before it frees the rest, so the proof does not explore
+  poisoned completions. Poisoned completions are covered by simulation only.
+- LOCK can be delayed without bound by host traffic that keeps its function
+  from being quiescent for 4 cycles in a row, or by configuration accesses of
+  other functions that keep the configuration space busy in each decision
+  cycle (section 6.2). No test bounds this delay.
 - During `link_reset`, R beats of a read whose data had all arrived and
   verified may leave with OKAY and data rather than SLVERR.
 - The reference model accepts a DMA request of a function either taken or
