@@ -281,10 +281,11 @@ TOP_CASES += \
 # s_rx in every cycle. Each case's stall of s_rx is held to 2 cycles above the
 # same requests without a command, and its outcome is checked against the
 # model. Two requests a beat apart, and a configuration read of VF 3 one to
-# four cycles ahead during LOCK, are swept as well.
+# four cycles ahead during LOCK, are swept as well. A full run takes 328,000
+# cycles in the large build and 352,000 in the small one.
 TOP_CASES += \
-    top-hold-sweep:large:115:4000000 \
-    top-hold-sweep-small:small:116:4000000
+    top-hold-sweep:large:115:1320000 \
+    top-hold-sweep-small:small:116:1420000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
