@@ -93,9 +93,12 @@ module spk_tdi_cmd #(
   reg                  kz_valid_next;
   reg                  kz_all_reg;
   reg                  kz_all_next;
+  reg                  from_error_reg;
+  reg                  from_error_next;
 
+  // STOP, and UNLOCK from CONFIG_LOCKED, end when the function enters ERROR
   wire                 lock_op = op_reg == `SPK_OP_LOCK;
-  wire                 stop_abort = op_reg == `SPK_OP_STOP && cmd_if_state == `SPK_IF_ERROR;
+  wire                 stop_abort = stop_op && !from_error_reg && cmd_if_state == `SPK_IF_ERROR;
 
   assign stop_op = op_reg == `SPK_OP_STOP || op_reg == `SPK_OP_UNLOCK;
 
@@ -128,6 +131,7 @@ module spk_tdi_cmd #(
     exec_wait           = 1'b0;
     kz_valid_next       = 1'b0;
     kz_all_next         = kz_all_reg;
+    from_error_next     = from_error_reg;
     cmd_bind            = 1'b0;
     cmd_lock            = 1'b0;
     cmd_start           = 1'b0;
@@ -192,9 +196,10 @@ module spk_tdi_cmd #(
                            (op_reg == `SPK_OP_UNLOCK && cmd_if_state == `SPK_IF_ERROR))) begin
               status_next = `SPK_ST_BAD_STATE;
             end else begin
-              cmd_state_next = C_WAIT;
-              done_next      = 1'b0;
-              exec_wait      = 1'b1;
+              cmd_state_next  = C_WAIT;
+              done_next       = 1'b0;
+              exec_wait       = 1'b1;
+              from_error_next = cmd_if_state == `SPK_IF_ERROR;
             end
           end
           `SPK_OP_FAIL: begin
@@ -320,6 +325,7 @@ module spk_tdi_cmd #(
       finish_status_reg  <= `SPK_ST_OK;
       kz_valid_reg       <= 1'b0;
       kz_all_reg         <= 1'b0;
+      from_error_reg     <= 1'b0;
     end else begin
       cmd_state_reg      <= cmd_state_next;
       done_reg           <= done_next;
@@ -328,6 +334,7 @@ module spk_tdi_cmd #(
       finish_status_reg  <= finish_status_next;
       kz_valid_reg       <= kz_valid_next;
       kz_all_reg         <= kz_all_next;
+      from_error_reg     <= from_error_next;
     end
   end
 

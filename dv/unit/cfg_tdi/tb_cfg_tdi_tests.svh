@@ -819,6 +819,24 @@ task automatic test_aborts();
   txq_busy[6] = 1'b0;
   cmd(OP_START, 200, 0, 0, ST_BAD_ARG, "START out of range");
   cmd(OP_UNLOCK, 6, 0, 0, ST_OK, "UNLOCK 6 after aborted STOP");
+
+  // locked-field write while UNLOCK from CONFIG_LOCKED waits, then UNLOCK
+  // from the ERROR it left
+  bind_lock(6, 0);
+  txq_busy[6] = 1'b1;
+  cmd_issue(OP_UNLOCK, 6, 0, 0);
+  wait_cycles(10);
+  check(if_fence[6] && state_of(6) == LOCKED, "UNLOCK from CONFIG_LOCKED waiting");
+  expect_write(6, R_DEVCTL2, 4'h1, 32'h0000_0009, ERROR, "completion timeout during UNLOCK");
+  cmd_wait(st);
+  check(st == ST_BAD_STATE && state_of(6) == IF_ERROR && cause_of(6) == CAUSE_LOCKED_WR,
+        "UNLOCK from CONFIG_LOCKED ended by ERROR");
+  cmd_issue(OP_UNLOCK, 6, 0, 0);
+  wait_cycles(10);
+  check(state_of(6) == IF_ERROR, "UNLOCK from ERROR still waiting");
+  txq_busy[6] = 1'b0;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(6) == UNLOCKED, "UNLOCK from ERROR not ended by ERROR");
 endtask
 
 // --------------------------------------------------------------------------
