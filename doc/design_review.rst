@@ -981,8 +981,9 @@ and the specification gives each new rule.
 ============================================
 
 The repairs of section 11 were checked again from the ports and registers.
-The two faults below remained. Row 1 changed the microarchitecture, and
-specification section 6.2 gives the new rule.
+The faults below remained, the last of them found by the sweep test of row 1.
+Row 1 changed the microarchitecture, and specification section 6.2 gives the
+new rule.
 
 .. list-table::
    :header-rows: 1
@@ -1017,3 +1018,16 @@ specification section 6.2 gives the new rule.
      - The write's received header travels with its AXI write to the B
        response and through the write error queue to the event.
      - ``make test-top-aer-mmio-write`` in both builds, ``make test-mmio``
+   * - 3
+     - A locked-field configuration write taken while UNLOCK of its function
+       waited from CONFIG_LOCKED was filtered as locked and sent the function
+       to ERROR, but UNLOCK went on waiting as from ERROR and ended with OK,
+       so the function returned to CONFIG_UNLOCKED with no cause, where
+       section 6.4 ends the command with BAD_STATE and keeps ERROR.
+     - medium
+     - The command records whether UNLOCK started in ERROR, and ends STOP and
+       an UNLOCK that started in CONFIG_LOCKED when the function enters
+       ERROR.
+     - ``make test-top-hold-sweep`` in both builds (locked-field write
+       against UNLOCK from CONFIG_LOCKED), ``make test-cfg_tdi``
+       (``test_aborts``)
