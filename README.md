@@ -123,6 +123,8 @@ unless the small build is named.
 | GCM tag after the last output beat, small receive build, two short TLPs ending in one beat | at most 4 cycles, including the seed that drew 5 before the GHASH backlog limit was lowered | at most 4 | `make test-gcm` |
 | `link_reset` inside a burst of seven stream TLPs, at every depth of the receive GCM, then re-keying and traffic on every stream | every TLP after the reset verified and reached AXI, no function left RUN (large: 93 offsets, small: 100) | none lost | `make test-top-link-reset-burst`, `make test-top-link-reset-burst-small` |
 | Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each | 0 cycles on `m_tx` and on `s_rx` for each of the 24 events | at most 2 | `make test-top-perf-events` |
+| Stall of LOCK and UNLOCK of a VF with a CfgRd0 of that VF taken at each cycle from the CMD write to past the command's end, under stream completions in every cycle, beyond the read's own cost with no command | LOCK 2 and UNLOCK 2 cycles at most (small build: 2 and 1) | at most 2 | `make test-top-hold-stall`, `make test-top-hold-stall-small` |
+| Stall of LOCK, STOP, UNLOCK from CONFIG_LOCKED and UNLOCK from ERROR with a CfgRd, an allowed and a locked-field CfgWr, an MRd or an MWr of the function at each offset, alone, in pairs and behind a CfgRd of another VF, beyond the same requests with no command | 2 cycles at most for every command, both builds | at most 2 | `make test-top-hold-sweep`, `make test-top-hold-sweep-small` |
 | Receive release, stream posted writes of every size from 4 to 256 bytes, stream MMIO reads of 4 to 256 bytes and completions of one to four beats, every start | at most 24 cycles: 288 of 292 cases in 23, and 4 in 24 (a 64-byte completion that starts in segment 1) | at most 24 | `make test-top-rx-latency` |
 | Receive release, small build, the same cases with completions of one to eight beats | 23 cycles in all 194 cases | at most 24 | `make test-top-rx-latency-small` |
 | Transmit, last W beat to first TLP beat | within 30 cycles on every write the test times | at most 30 | `make test-top-dma-clear` |
@@ -134,7 +136,7 @@ unless the small build is named.
 | Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 1 cycle | | `make test-dma` |
 | Line and branch coverage, total | 99.4% of lines (1,225 of 1,232), 99.4% of branches (2,281 of 2,294), failing runs writing no coverage | at least 90% each | `make coverage` |
-| Cover points of the test plan | 147 of 147 hit, none waived | every point hit | `make coverage` |
+| Cover points of the test plan | 149 of 150 hit, 1 waived (c_snap_retry, listed under known issues) | every point hit | `make coverage` |
 | `make ci` wall time, clean clone, 8 cores | 3,950 s (65.8 minutes) with a helper's top-level simulator builds and runs sharing the machine, the top-level coverage builds taking 2,662 and 2,646 s of it; 1,099 s on an idle machine for release 1.0, not rerun idle | 30 minutes | `.ci/run` |
 | Top-level simulator build, large build without coverage | 9 minutes 22 seconds and 3.0 GB at most, on a loaded machine, where the build of the previous release took 24 minutes and 8.2 GB, since each group of tests compiles as a function of its own | | `make build/top/large/Vtb` |
 | Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time) | at most 2 waived | `make mutants` |
@@ -321,6 +323,17 @@ Missed targets:
   minutes of it. No run on an idle machine has been made on this RTL.
 
 Weaknesses found by tests, probes or reading the design:
+
+- Cover point c_snap_retry (LOCK decides and then finds the configuration
+  space taking an access of another function, so it waits on) is hit by no
+  top-level test and is waived. The configuration space unit test makes the
+  case and checks the hold and the snapshot in it.
+- A clear CfgRd0 in segment 0 of a beat whose segment 1 starts a stream
+  completion moves the later completion starts to segment 1, and `s_rx_ready`
+  is then low for one cycle with a beat offered, 3 cycles after the read's
+  header (test-top-hold-stall and test-top-perf-events measure it as the
+  read's own cost). Section 12.4 says that normal traffic takes one beat per
+  cycle, and this case is not among its two-cycle beats.
 
 - A request whose first beat was offered at `m_tx` before the fence can still
   be taken after the 8-cycle limit while the controller holds ready low,
