@@ -161,7 +161,7 @@ and the top meet the target. spk_msix_err, spk_cfg and spk_key_store sit
 closest to it, at +102 and +103 ps. spk_top's worst path runs from the write
 pointer of the transmit engine's output FIFO to the start flags of the
 register copy of the queue head that the fence decision reads (design
-review section 5, row 16). `make synth-top` took 169 s on a loaded
+review section 5, row 16). `make synth-top` took 497 s on a loaded
 machine.
 
 The figures of each unit and of the top are listed below.
@@ -177,11 +177,11 @@ The figures of each unit and of the top are listed below.
 | spk_dma | +133 | 93,314 | 16 | completion verdict tag input to the R FIFO count of the release logic | `make synth-spk_dma` |
 | spk_mmio | +138 | 40,793 | 0 | fence input to the completion assembly register | `make synth-spk_mmio` |
 | spk_cfg | +103 | 15,731 | 1 | write data through the write filter to the write decision, port to port | `make synth-spk_cfg` |
-| spk_tdi | +318 | 11,748 | 0 | reset ready input to the fence register | `make synth-spk_tdi` |
+| spk_tdi | +323 | 11,748 | 0 | reset ready input to the fence register | `make synth-spk_tdi` |
 | spk_apb | +629 | 2,339 | 0 | APB address to the key counter register | `make synth-spk_apb` |
 | spk_msix_err | +102 | 100,145 | 12 | NumVFs input to the write pointer of the message queue | `make synth-spk_msix_err` |
 | spk_doe | +1,059 | 912 | 8 | firmware address to the read mailbox RAM address | `make synth-spk_doe` |
-| spk_top, large build | +151 | 1,968,059 | 289 | transmit output FIFO write pointer to the start flags of the queue head copy | `make synth-top` |
+| spk_top, large build | +151 | 1,969,265 | 289 | transmit output FIFO write pointer to the start flags of the queue head copy | `make synth-top` |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
@@ -213,8 +213,10 @@ port. Every layout below was made from an empty build folder on the final
 RTL of its design, one at a time on a shared machine. The thirteen designs
 whose RTL did not change were made first by their `make pnr-<layout>`
 targets at four threads. `make pnr` at five threads then made spk_mmio and
-spk_tdi, found every other layout up to date, proved the glue equal and ran
-the gate-level checks, and passed. A change of the ports of one unit
+spk_tdi and found every other layout up to date. After the last change of
+spk_tdi, `make pnr` at three threads made spk_tdi again, proved the glue
+equal, ran the gate-level checks and passed, and the figures below are from
+that run. A change of the ports of one unit
 renames the boxes of every unit in the glue, so every unit layout is made
 again after it. The layout time is that of the router's flow alone.
 
@@ -233,7 +235,7 @@ The layouts and their figures are listed below.
 | spk_dma, small build | 69,157 (35,983) | 20 | 14,427 in a 44,478 core (32.4%) | yes, 0 | +130.9 / +24.4 | +602.5 / +16.2 | equal | 157 s | `make pnr-dma` |
 | spk_mmio, small build | 77,348 (36,822) | 0 | 9,294 in a 23,387 core (39.7%) | yes, 0 | +209.6 / +37.4 | +658.8 / +13.4 | equal | 101 s | `make pnr-mmio` |
 | spk_cfg, small build | 11,280 (4,960) | 1 | 2,803 in a 9,359 core (30.0%) | yes, 0 | +266.8 / +83.5 | +708.9 / +14.6 | equal | 54 s | `make pnr-cfg` |
-| spk_tdi, small build | 3,994 (1,318) | 0 | 443 in a 1,261 core (35.2%) | yes, 0 | +773.4 / +28.1 | +971.3 / +18.6 | equal | 36 s | `make pnr-tdi` |
+| spk_tdi, small build | 4,025 (1,344) | 0 | 446 in a 1,272 core (35.0%) | yes, 0 | +800.8 / +32.0 | +983.8 / +18.3 | equal | 52 s | `make pnr-tdi` |
 | spk_apb, small build | 4,503 (2,658) | 0 | 487 in a 1,024 core (47.6%) | yes, 0 | +759.4 / +31.7 | +961.2 / +18.6 | equal | 41 s | `make pnr-apb` |
 | spk_msix_err, small build | 45,890 (16,961) | 3 | 6,654 in a 20,346 core (32.7%) | yes, 0 | +412.9 / +30.1 | +795.4 / +18.1 | equal | 127 s | `make pnr-msix_err` |
 | spk_doe, small build | 2,148 (1,191) | 8 | 3,132 in a 11,728 core (26.7%) | yes, 0 | +667.4 / +32.6 | +1,116.7 / +15.5 | equal | 35 s | `make pnr-doe` |
@@ -244,7 +246,7 @@ values, with the platform's cell models and the RAM macro models.
 
 | Check | Netlist | Result | Measured by |
 |---|---|---|---|
-| top-stream-small sequence, seed 14 | glue of the small top (101 cells) with the netlists of the 11 units, GCMs and key store as RTL | 6,637 checks passed, 0 failed, in 3,469 cycles | `make test-top-stream-gate` |
+| top-stream-small sequence, seed 14 | glue of the small top (101 cells) with the netlists of the 11 units, GCMs and key store as RTL | 6,974 checks passed, 0 failed, in 3,549 cycles | `make test-top-stream-gate` |
 | Reset from unknown register values, then 200 idle cycles | glue with the netlists of the 11 units, both GCMs and the small key store | every control output known | `make test-top-reset-gate` |
 
 `make formal` gave the results below. Each proof runs at two functions, two
