@@ -122,7 +122,7 @@ unless the small build is named.
 | Non-posted drain, 20,226 non-posted TLPs (3,426 MMIO reads of every length and 16,800 configuration writes), the mixed part against a slow MMIO target that keeps the non-posted credits exhausted in 99.1% of its cycles | all 16 header and 16 data credits returned when the traffic drains (small build: 16 and 8) | every credit returned | `make test-top-np-drain`, `make test-top-np-drain-small` |
 | GCM tag after the last output beat, small receive build, two short TLPs ending in one beat | at most 4 cycles, including the seed that drew 5 before the GHASH backlog limit was lowered | at most 4 | `make test-gcm` |
 | `link_reset` inside a burst of seven stream TLPs, at every depth of the receive GCM, then re-keying and traffic on every stream | every TLP after the reset verified and reached AXI, no function left RUN (large: 93 offsets, small: 100) | none lost | `make test-top-link-reset-burst`, `make test-top-link-reset-burst-small` |
-| Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each | 0 cycles on `m_tx` and on `s_rx` for each of the 24 events | at most 2 | `make test-top-perf-events` |
+| Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each, with a CfgRd0 of the locked function at a different cycle of each lock and unlock | 0 cycles for each key-set switch, and for lock and unlock 0 on `m_tx` and at most 2 on `s_rx` beyond the read's own cost of 1 (3 in all) | at most 2 | `make test-top-perf-events` |
 | Stall of LOCK and UNLOCK of a VF with a CfgRd0 of that VF taken at each cycle from the CMD write to past the command's end, under stream completions in every cycle, beyond the read's own cost with no command | LOCK 2 and UNLOCK 2 cycles at most (small build: 2 and 1) | at most 2 | `make test-top-hold-stall`, `make test-top-hold-stall-small` |
 | Stall of LOCK, STOP, UNLOCK from CONFIG_LOCKED and UNLOCK from ERROR with a CfgRd, an allowed and a locked-field CfgWr, an MRd or an MWr of the function at each offset, alone, in pairs and behind a CfgRd of another VF, beyond the same requests with no command | 2 cycles at most for every command, both builds | at most 2 | `make test-top-hold-sweep`, `make test-top-hold-sweep-small` |
 | Receive release, stream posted writes of every size from 4 to 256 bytes, stream MMIO reads of 4 to 256 bytes and completions of one to four beats, every start | at most 24 cycles: 288 of 292 cases in 23, and 4 in 24 (a 64-byte completion that starts in segment 1) | at most 24 | `make test-top-rx-latency` |
