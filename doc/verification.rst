@@ -709,9 +709,9 @@ c_stream_fail_counter    A stream failed on a counter mismatch                  
 c_stream_fail_exhausted  A stream failed on an exhausted counter                          top-counter-max, top-counter-queue
 c_stream_fail_key        A stream failed on an invalid key                                top-forge, top-review
 c_key_load_refused       KEY_STATUS shows a refused key load                              top-firmware
-c_hold_request           A request of a function waits at the router under its hold       top-hold-stall, top-hold-stall-small, top-lock-cfg-race-small and 1 more
-c_hold_retry             The hold ends while the command still waits                      top-hold-stall, top-hold-stall-small, top-lock-cfg-race-small and 1 more
-c_snap_retry             LOCK decides, then finds the snapshot port closed and waits on   none, waived (the cfg_tdi unit test makes it)
+c_hold_request           A request of a function waits at the router under its hold       top-hold-sweep, top-hold-sweep-small, top-hold-stall and 4 more
+c_hold_retry             The hold ends while the command still waits                      top-hold-sweep-small, top-hold-sweep, top-hold-stall and 4 more
+c_snap_retry             LOCK decides, then finds the snapshot port closed and waits on   top-hold-sweep-small, top-hold-sweep
 =======================  ===============================================================  ===================================================================
 
 5.7 Write filter

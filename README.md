@@ -135,9 +135,9 @@ unless the small build is named.
 | Locked-field write, last beat to ERROR event | 3 cycles | | `make test-rx_router` |
 | Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 1 cycle | | `make test-dma` |
-| Line and branch coverage, total | 99.4% of lines (1,225 of 1,232), 99.4% of branches (2,281 of 2,294), failing runs writing no coverage | at least 90% each | `make coverage` |
-| Cover points of the test plan | 149 of 150 hit, 1 waived (c_snap_retry, listed under known issues) | every point hit | `make coverage` |
-| `make ci` wall time, clean clone, 8 cores | 3,950 s (65.8 minutes) with a helper's top-level simulator builds and runs sharing the machine, the top-level coverage builds taking 2,662 and 2,646 s of it; 1,099 s on an idle machine for release 1.0, not rerun idle | 30 minutes | `.ci/run` |
+| Line and branch coverage, total | 99.4% of lines (1,227 of 1,234), 99.4% of branches (2,279 of 2,292), failing runs writing no coverage | at least 90% each | `make coverage` |
+| Cover points of the test plan | 150 of 150 hit, none waived | every point hit | `make coverage` |
+| `make ci` wall time, clean clone, 8 cores | 3,451 s (57.5 minutes) with other top-level simulator builds and runs sharing the machine at times, the top-level coverage builds taking 1,820 and 1,827 s of it; 1,099 s on an idle machine for release 1.0, not rerun idle | 30 minutes | `.ci/run` |
 | Top-level simulator build, large build without coverage | 9 minutes 22 seconds and 3.0 GB at most, on a loaded machine, where the build of the previous release took 24 minutes and 8.2 GB, since each group of tests compiles as a function of its own | | `make build/top/large/Vtb` |
 | Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time) | at most 2 waived | `make mutants` |
 | Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
@@ -259,11 +259,11 @@ beside the tests on a loaded machine.
 
 | Property | Result | Depth |
 |---|---|---|
-| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 13 s | unbounded |
-| No TLP of a bound function leaves unencrypted | pass, 195 s | 18 |
-| No byte of a TLP that failed its tag reaches AXI | pass, 100 s | 12 |
-| No key and counter pair transmits twice | pass, 42 s | unbounded (k-induction) |
-| Every read tag retires exactly once | pass, 12 s | unbounded |
+| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 93 s | unbounded |
+| No TLP of a bound function leaves unencrypted | pass, 368 s | 18 |
+| No byte of a TLP that failed its tag reaches AXI | pass, 247 s | 12 |
+| No key and counter pair transmits twice | pass, 190 s | unbounded (k-induction) |
+| Every read tag retires exactly once | pass, 48 s | unbounded |
 
 ## Known issues
 
@@ -319,17 +319,13 @@ Missed targets:
   each corner. The unit layouts of `make pnr` time each unit's ports against
   a fifth of the period on each side, so the paths between units and the
   101 cells of the top's glue are not timed in a layout.
-- `make ci` wall time: 65.8 minutes in the only clean run on this RTL,
+- `make ci` wall time: 57.5 minutes in the only clean run on this RTL,
   against the aim of 30, with other top-level simulator builds and runs
-  sharing the machine. The two top-level coverage builds took about 44
-  minutes of it. No run on an idle machine has been made on this RTL.
+  sharing the machine at times. The two top-level coverage builds took about
+  30 minutes of it. No run on an idle machine has been made on this RTL.
 
 Weaknesses found by tests, probes or reading the design:
 
-- Cover point c_snap_retry (LOCK decides and then finds the configuration
-  space taking an access of another function, so it waits on) is hit by no
-  top-level test and is waived. The configuration space unit test makes the
-  case and checks the hold and the snapshot in it.
 - A clear CfgRd0 in segment 0 of a beat whose segment 1 starts a stream
   completion moves the later completion starts to segment 1, and `s_rx_ready`
   is then low for one cycle with a beat offered, 3 cycles after the read's
