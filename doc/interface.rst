@@ -2095,7 +2095,8 @@ its verdict on.
 
 A beat still takes two cycles in the cases below. The TLPs that the block
 receives in normal operation, on streams and in the clear, produce none of
-them, so it takes one beat per cycle with two starts per beat. A completion
+them but the last, which a clear request among stream completions can, so
+otherwise it takes one beat per cycle with two starts per beat. A completion
 for one of the block's reads carries whole rows, because a read is whole
 beats at an aligned address and completions are split at the read
 completion boundary, so its rows start at lane 0 and it has more than five
@@ -2109,6 +2110,10 @@ payload DWs.
   can leave more than one row to hold.
 - The first TLP's frame is cut short inside its message. The GCM then takes
   pad beats up to the length in the header.
+- A clear CfgRd0 in segment 0 of a beat whose segment 1 starts a stream
+  completion moves the later completion starts to segment 1, and
+  ``s_rx_ready`` is then low for one cycle with a beat offered, 3 cycles
+  after the read's header.
 
 Two ends in one beat were first taken in two cycles, one end record per GCM
 beat. Mixed traffic of completions, posted writes and reads of 4 to 256

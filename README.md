@@ -330,8 +330,7 @@ Weaknesses found by tests, probes or reading the design:
   completion moves the later completion starts to segment 1, and `s_rx_ready`
   is then low for one cycle with a beat offered, 3 cycles after the read's
   header (test-top-hold-stall and test-top-perf-events measure it as the
-  read's own cost). Section 12.4 says that normal traffic takes one beat per
-  cycle, and this case is not among its two-cycle beats.
+  read's own cost).
 
 - A request whose first beat was offered at `m_tx` before the fence can still
   be taken after the 8-cycle limit while the controller holds ready low,
