@@ -1031,3 +1031,56 @@ new rule.
      - ``make test-top-hold-sweep`` in both builds (locked-field write
        against UNLOCK from CONFIG_LOCKED), ``make test-cfg_tdi``
        (``test_aborts``)
+
+13 Retries of the request hold
+==============================
+
+The hold of section 12 row 1 was checked against the stall target of the
+requirements, summed over one command, with steady host requests of the
+function and configuration traffic of other functions. Both rows changed the
+microarchitecture, and specification sections 6.2 and 6.4 give the new rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Under full completion traffic, the host read a VF that LOCK waited for
+       with two CfgRd0 back to back every 41 cycles. The first read of a pair
+       entered the router in the cycle before the hold rose, so the VF was
+       busy in the decision cycle and the attempt failed while the second
+       read was held. Each failed attempt cost a refused cycle, and LOCK cost
+       3 in all. With the pairs every 40 cycles every attempt failed, and LOCK
+       had not ended after 4,000 cycles with 40 refused cycles.
+     - high
+     - The hold rises only when the decision in its first cycle will be
+       made. The cycle before it must have no request of the function in the
+       router's first stage and none taken on ``s_msix``. A configuration
+       request keeps its function busy until its completion is queued, and an
+       MSI-X pending bit that can be sent counts as busy, so that neither
+       makes the function busy unseen. One command then holds once, for 2
+       cycles. Only an ``s_msix`` request of the function in the decision
+       cycle, or a DOE interrupt of the PF, can still spoil a decision.
+     - ``make test-top-hold-steady`` and ``make test-top-hold-msix`` in both
+       builds, ``make test-cfg_tdi`` (late write and ``s_msix`` cases),
+       assertion ``a_hold_certain``, ``make formal-locked-field``
+   * - 2
+     - LOCK of a quiescent VF did not end while the host read another
+       function's configuration space every 4 to 6 cycles, because the hold,
+       the decision and the snapshot each needed the configuration space idle
+       in three cycles in a row, and each access held it for about 4 cycles.
+     - high
+     - LOCK decides and moves the function to CONFIG_LOCKED without waiting
+       for the configuration space. Its snapshot request is raised in the
+       cycle after the decision and stays up until taken, ahead of every
+       configuration request not yet started, and LOCK ends when it is taken.
+       Row 1 keeps a configuration write of the function busy until its
+       completion is queued, so every write taken before the hold is applied
+       before the state changes and is held in the snapshot.
+     - ``make test-top-lock-cfg-busy`` in both builds, ``make test-cfg_tdi``
+       (``engine_busy_case``), ``make formal-locked-field``

@@ -1003,33 +1003,38 @@ A function is quiescent when all of the conditions below hold.
 
 - It has no TLP in the transmit queues or the transmit pipeline.
 - It has no read tag outstanding or orphaned.
-- It has no received request in the router, the receive pipeline or the
-  receive buffers. A request counts from the cycle after the router's first
-  stage takes it.
+- It has no received request in the router, the receive pipeline, the
+  receive buffers or the configuration space. A request counts from the
+  cycle after the router's first stage takes it, and a configuration
+  request until its completion is queued.
 - It has no unfinished transaction on either AXI port.
-- The MSI-X unit holds no table access, table completion or interrupt
-  message of it that has not yet entered the transmit queues. A pending bit
-  of a masked vector does not count.
+- The MSI-X unit holds no table access, table completion, interrupt message
+  or pending bit that can be sent (section 13.2) of it that has not yet
+  entered the transmit queues. A pending bit of a masked vector does not
+  count.
 
 LOCK, STOP and UNLOCK wait for quiescence. BIND and STREAM_OFF require it of
 the functions they bind or unbind and fail otherwise. While a function waits,
-its new requests are refused in both directions: DMA gets SLVERR, and host memory requests are
-rejected as in section 8.1. IF_STATUS shows the wait in bit 13.
+its new requests are refused in both directions: DMA gets SLVERR, and host
+memory requests are rejected as in section 8.1. IF_STATUS shows the wait in
+bit 13.
 
 LOCK, STOP and UNLOCK decide in one cycle that their function is quiescent,
-and the new state takes effect for received requests two cycles later. LOCK
-takes its snapshot in the cycle between. The router holds every request of
-the function before the write filter from the decision cycle until the new
-state takes effect, so a held request is decided under the state that the
-command leaves. Completions are not held. The hold starts once the function
-has been quiescent with both blocks up for 3 cycles, for STOP and UNLOCK
-with its scrub done, and for LOCK only while the configuration space is
-idle. The decision is made in the first cycle of the hold if the function is
-still quiescent in it, and for LOCK if the configuration space is still
-idle. Otherwise, or when the configuration space cannot take the snapshot in
-the next cycle, the hold ends after 1 or 2 cycles and the command waits
-until these conditions hold again. A held request also holds the TLPs received behind it, so the hold
-stalls the receive stream for at most 2 cycles at a time.
+and the new state takes effect for received requests two cycles later. The
+router holds every request of the function before the write filter in the
+decision cycle and the cycle after it, so a held request is decided under
+the state that the command leaves. Completions are not held. The hold
+starts in the decision cycle, and only when the decision will be made in
+it: the function has been quiescent with both blocks up for 3 cycles, for
+STOP and UNLOCK with its scrub done, and in the cycle before the hold no
+request of the function is in the router's first stage and none is taken
+on ``s_msix``. A held request also holds the TLPs received behind it, so
+the hold of one command stalls the receive stream for at most 2 cycles.
+
+The decision is not made if the function is busy in the decision cycle all
+the same, which an MSI-X request of the function taken on ``s_msix`` in that
+cycle, or a DOE interrupt of the PF raised in it, can cause. The hold then
+ends after that one cycle and the command waits on.
 
 6.3 Fences and scrub
 --------------------
@@ -1137,10 +1142,16 @@ BIND f s
 LOCK f
    f must be in CONFIG_UNLOCKED, with a stream assigned and not fenced (else
    BAD_STATE), and its stream must not have failed (else BAD_STREAM). The
-   command waits for quiescence, increments the lock generation, takes the
-   snapshot of section 5.4 and moves f to CONFIG_LOCKED. The binding
-   takes effect in the same cycle, so every read that f issued before it was
-   clear and has retired.
+   command waits for quiescence, moves f to CONFIG_LOCKED, increments the
+   lock generation and takes the snapshot of section 5.4. The binding takes
+   effect with the state, so every read that f issued before it was clear
+   and has retired. The configuration space takes the snapshot ahead of every
+   configuration request that it has not yet started, after any reset that it
+   is running or has pending, and LOCK ends once the snapshot is taken, with
+   OK even if f has entered ERROR in between. With the transmit side taking
+   every beat and no reset running, LOCK of a function that stays quiescent
+   ends within 32 cycles of the cycle in which its CMD write is accepted,
+   whatever configuration requests the other functions receive.
 
 START f
    f must be in CONFIG_LOCKED (else BAD_STATE). f moves to RUN at once.
