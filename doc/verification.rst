@@ -710,8 +710,8 @@ c_stream_fail_exhausted  A stream failed on an exhausted counter                
 c_stream_fail_key        A stream failed on an invalid key                                top-forge, top-review
 c_key_load_refused       KEY_STATUS shows a refused key load                              top-firmware
 c_hold_request           A request of a function waits at the router under its hold       top-hold-sweep, top-hold-sweep-small, top-hold-stall and 4 more
-c_hold_retry             The hold ends while the command still waits                      top-hold-sweep-small, top-hold-sweep, top-hold-stall and 4 more
-c_snap_retry             LOCK decides, then finds the snapshot port closed and waits on   top-hold-sweep-small, top-hold-sweep
+c_hold_retry             The hold ends while the command still waits                      top-hold-msix, top-hold-msix-small
+c_snap_wait              LOCK moves its function, then waits for the snapshot             top-lock-cfg-busy, top-lock-cfg-busy-small
 =======================  ===============================================================  ===================================================================
 
 5.7 Write filter

@@ -126,10 +126,13 @@ module spk_prove_locked_field #(
   end
 
   reg [FUNC_N-1:0] pend_busy;
+  reg [FUNC_N-1:0] port_busy;
+  wire [FUNC_N-1:0] cfg_rx_busy;
   integer b;
   always @* begin
     for (b = 0; b < FUNC_N; b = b + 1) begin
       pend_busy[b] = (pend_reg && (pend_func_reg == b)) || (evt_valid_reg && (evt_func_reg == b));
+      port_busy[b] = host_valid && !pend_reg && (host_func == b);
     end
   end
   wire [FUNC_N-1:0] rx_busy = other_rx_busy | pend_busy;
@@ -242,6 +245,7 @@ module spk_prove_locked_field #(
       .snap_req_valid       (snap_req_valid),
       .snap_req_func        (snap_req_func),
       .snap_req_ready       (snap_req_ready),
+      .cfg_rx_busy          (cfg_rx_busy),
       .snap_rd_valid        (snap_rd_valid),
       .snap_rd_func         (snap_rd_func),
       .snap_rd_word         (snap_rd_word),
@@ -321,11 +325,13 @@ module spk_prove_locked_field #(
       .tx_sfail_valid (tx_sfail_valid),
       .tx_sfail_stream(tx_sfail_stream),
       .tx_sfail_cause (tx_sfail_cause),
-      .txq_busy       (txq_busy),
+      .txq_busy       (txq_busy | cfg_rx_busy),
       .dma_busy       (dma_busy),
       .dma_axi_busy   (dma_axi_busy),
       .rx_busy        (rx_busy),
       .mmio_busy      (mmio_busy),
+      .rx_busy_next   (port_busy),
+      .msix_take      ({FUNC_N{1'b0}}),
       .rx_key_valid   (rx_key_valid),
       .tx_key_valid   (tx_key_valid),
       .kz_valid       (),

@@ -49,6 +49,7 @@ module spk_cfg_engine #(
     input  wire              snap_req_valid,
     input  wire [FUNC_W-1:0] snap_req_func,
     output wire              snap_req_ready,
+    output wire [FUNC_N-1:0] req_busy,
     output wire              func_reset_valid,
     output wire [FUNC_W-1:0] func_reset_func,
     input  wire              snap_rd_valid,
@@ -198,6 +199,10 @@ module spk_cfg_engine #(
   wire reset_take = engine_open && (error_reset_pend_reg || flr_reset_valid);
   wire [FUNC_W-1:0] reset_func_now = error_reset_pend_reg ? error_reset_func_reg : flr_reset_func;
   wire snap_take = snap_open && snap_req_valid;
+
+  // A request keeps its function busy until its completion is queued
+  wire req_active = eng_reg == E_REQ_RD || eng_reg == E_REQ_EX || eng_reg == E_EXT ||
+      eng_reg == E_CPL;
   wire srd_take = srd_open && snap_rd_valid;
   wire req_take = req_open && cfg_req_valid;
 
@@ -536,6 +541,8 @@ module spk_cfg_engine #(
   assign cfg_req_ready         = req_open;
   assign flr_reset_ready       = flr_open;
   assign snap_req_ready        = snap_open;
+  assign req_busy              = req_active ? {{(FUNC_N - 1) {1'b0}}, 1'b1} << op_func_reg :
+      {FUNC_N{1'b0}};
   assign cfg_cpl_tx_valid      = eng_reg == E_CPL && cpl_hdr_pend_reg;
   assign cfg_cpl_tx_func       = op_func_reg;
   assign cfg_cpl_tx_hdr        = cpl_hdr_reg;

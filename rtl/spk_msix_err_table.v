@@ -580,6 +580,7 @@ module spk_msix_err_table #(
     if (s1_valid_reg) busy[s1_func_reg] = 1'b1;
     if (irq_push_valid) busy[irq_push_func] = 1'b1;
     if (cpl_busy) busy[cpl_func] = 1'b1;
+    busy = busy | func_has;
   end
 
   assign table_busy = busy;

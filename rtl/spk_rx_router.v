@@ -135,7 +135,8 @@ module spk_rx_router #(
     input wire [        15:0] cfg_num_vfs,
 
     // quiescence
-    output wire [FUNC_N-1:0] rtr_rx_busy
+    output wire [FUNC_N-1:0] rtr_rx_busy,
+    output wire [FUNC_N-1:0] rtr_rx_busy_next
 );
 
   localparam SEG_W = `SPK_SEG_DW * 32;
@@ -260,6 +261,7 @@ module spk_rx_router #(
       .r1_vf_fits     (r1_vf_fits),
       .r1_cand_func   (r1_cand_func),
       .r1_cand_onehot (r1_cand_onehot),
+      .s1_busy_next   (rtr_rx_busy_next),
       .r1_busy_valid  (r1_busy_valid),
       .r1_busy_func   (r1_busy_func),
       .r1_wf          (r1_wf),

@@ -95,6 +95,7 @@ module spk_rx_router_in #(
     output wire [            SEG_N-1:0] r1_vf_fits,
     output wire [     SEG_N*FUNC_W-1:0] r1_cand_func,
     output wire [     SEG_N*FUNC_N-1:0] r1_cand_onehot,
+    output wire [           FUNC_N-1:0] s1_busy_next,
     output wire [            SEG_N-1:0] r1_busy_valid,
     output wire [     SEG_N*FUNC_W-1:0] r1_busy_func,
     output wire [        `SPK_WF_W-1:0] r1_wf,
@@ -367,6 +368,20 @@ module spk_rx_router_in #(
   // orphaned tag.
   assign cpl_hold = evt_valid_reg && (|(beat_cpl & seg_en));
   assign req_hold = |held;
+
+  // Functions with a request in stage 1, which may be taken in this cycle
+  reg [FUNC_N-1:0] busy_next;
+  integer n;
+  always @* begin
+    busy_next = {FUNC_N{1'b0}};
+    for (n = 0; n < SEG_N; n = n + 1) begin
+      if (rxp_valid && busy_valid[n]) begin
+        busy_next[busy_func[n*FUNC_W+:FUNC_W]] = 1'b1;
+      end
+    end
+  end
+
+  assign s1_busy_next = busy_next;
 
   assign err_evt_valid = evt_valid_reg;
   assign err_evt_func  = evt_func_reg;

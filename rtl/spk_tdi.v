@@ -48,6 +48,8 @@ module spk_tdi #(
     input wire [FUNC_N-1:0] dma_axi_busy,
     input wire [FUNC_N-1:0] rx_busy,
     input wire [FUNC_N-1:0] mmio_busy,
+    input wire [FUNC_N-1:0] rx_busy_next,
+    input wire [FUNC_N-1:0] msix_take,
 
     // key store
     input  wire [(1<<KEY_W)-1:0] rx_key_valid,
@@ -121,6 +123,7 @@ module spk_tdi #(
   wire cmd_keyset;
   wire cmd_hold;
   wire cmd_snap;
+  wire cmd_snap_wait;
 
   wire [`SPK_IF_W-1:0] cmd_if_state;
   wire cmd_if_bound;
@@ -236,6 +239,7 @@ module spk_tdi #(
       .cmd_keyset      (cmd_keyset),
       .cmd_hold        (cmd_hold),
       .cmd_snap        (cmd_snap),
+      .cmd_snap_wait   (cmd_snap_wait),
       .snap_req_ready  (snap_req_ready),
       .kz_valid        (kz_valid),
       .kz_all          (kz_all),
@@ -266,7 +270,6 @@ module spk_tdi #(
       .cmd_stream_off  (cmd_stream_off),
       .cmd_hold        (cmd_hold),
       .cmd_snap        (cmd_snap),
-      .snap_req_ready  (snap_req_ready),
       .cmd_if_state    (cmd_if_state),
       .cmd_if_bound    (cmd_if_bound),
       .cmd_if_fence    (cmd_if_fence),
@@ -293,6 +296,8 @@ module spk_tdi #(
       .fail_now        (fail_now),
       .quiescent       (quiescent),
       .scrub_clear     (scrub_clear),
+      .rx_busy_next    (rx_busy_next),
+      .msix_take       (msix_take),
       .flr_reset_valid (flr_reset_valid),
       .flr_reset_func  (flr_reset_func),
       .flr_reset_ready (flr_reset_ready),
@@ -368,7 +373,7 @@ module spk_tdi #(
   // Outputs
   // --------------------------------------------------------------------------
   assign kz_stream       = sid_reg;
-  assign snap_req_valid  = cmd_snap && !lock_abort;
+  assign snap_req_valid  = (cmd_snap && !lock_abort) || cmd_snap_wait;
   assign snap_req_func   = func_reg;
   assign if_quiescent    = quiescent;
   assign stream_active   = active_reg;

@@ -60,6 +60,7 @@ module spk_tdi_cmd #(
     output reg  cmd_keyset,
     output wire cmd_hold,
     output wire cmd_snap,
+    output wire cmd_snap_wait,
 
     // snapshot and key zeroization
     input  wire snap_req_ready,
@@ -74,6 +75,7 @@ module spk_tdi_cmd #(
   localparam [2:0] C_SNAP = 3'd3;
   localparam [2:0] C_ZERO = 3'd4;
   localparam [2:0] C_DONE = 3'd5;
+  localparam [2:0] C_SNAP_WAIT = 3'd6;
 
   reg  [`SPK_OP_W-1:0] op_reg;
   reg  [          2:0] cmd_state_reg;
@@ -263,7 +265,7 @@ module spk_tdi_cmd #(
           if (lock_abort) begin
             cmd_state_next     = C_DONE;
             finish_status_next = `SPK_ST_BAD_STATE;
-          end else if (cmd_if_settled && snap_req_ready) begin
+          end else if (cmd_if_settled) begin
             cmd_state_next = C_SNAP;
           end
         end else if (stop_abort) begin
@@ -276,23 +278,28 @@ module spk_tdi_cmd #(
         end
       end
 
-      // The snapshot port may close after the decision. The wait then
-      // resumes, so the hold drops after its second cycle.
+      // The state changes here whether or not the configuration space is
+      // free, so the hold never waits for it. The snapshot request stays up
+      // until taken, ahead of any configuration request.
       C_SNAP: begin
         if (lock_abort) begin
           cmd_state_next     = C_DONE;
           finish_status_next = `SPK_ST_BAD_STATE;
-        end else if (snap_req_ready) begin
-          cmd_lock           = 1'b1;
-          cmd_state_next     = C_DONE;
-          finish_status_next = `SPK_ST_OK;
         end else begin
-          cmd_state_next = C_WAIT;
+          cmd_lock           = 1'b1;
+          cmd_state_next     = snap_req_ready ? C_DONE : C_SNAP_WAIT;
+          finish_status_next = `SPK_ST_OK;
         end
       end
 
-      // Every wait ends here one cycle after its decision, so the blocks
-      // follow the command state alone and drop with the release.
+      C_SNAP_WAIT: begin
+        if (snap_req_ready) begin
+          cmd_state_next = C_DONE;
+        end
+      end
+
+      // Every wait leaves the hold one cycle after its decision, so the
+      // blocks follow the command state alone and drop with the release.
       C_DONE: begin
         cmd_release    = finish_release_reg;
         cmd_state_next = C_IDLE;
@@ -341,12 +348,13 @@ module spk_tdi_cmd #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign cmd_busy   = cmd_state_reg != C_IDLE;
-  assign cmd_done   = done_reg;
-  assign cmd_status = status_reg;
-  assign cmd_hold   = exec_wait || cmd_state_reg == C_WAIT || cmd_state_reg == C_SNAP;
-  assign cmd_snap   = cmd_state_reg == C_SNAP;
-  assign kz_valid   = kz_valid_reg;
-  assign kz_all     = kz_all_reg;
+  assign cmd_busy      = cmd_state_reg != C_IDLE;
+  assign cmd_done      = done_reg;
+  assign cmd_status    = status_reg;
+  assign cmd_hold      = exec_wait || cmd_state_reg == C_WAIT || cmd_state_reg == C_SNAP;
+  assign cmd_snap      = cmd_state_reg == C_SNAP;
+  assign cmd_snap_wait = cmd_state_reg == C_SNAP_WAIT;
+  assign kz_valid      = kz_valid_reg;
+  assign kz_all        = kz_all_reg;
 
 endmodule

@@ -26,7 +26,6 @@ module spk_tdi_func #(
     input wire                cmd_stream_off,
     input wire                cmd_hold,
     input wire                cmd_snap,
-    input wire                snap_req_ready,
 
     // state of the command function
     output reg  [`SPK_IF_W-1:0] cmd_if_state,
@@ -58,9 +57,12 @@ module spk_tdi_func #(
     input wire [STREAM_N-1:0] stream_usable,
     input wire [STREAM_N-1:0] fail_now,
 
-    // quiescence, and the part of it that the scrub waits for
+    // quiescence, the part of it that the scrub waits for, and requests
+    // that make a function busy from the next cycle
     input wire [FUNC_N-1:0] quiescent,
     input wire [FUNC_N-1:0] scrub_clear,
+    input wire [FUNC_N-1:0] rx_busy_next,
+    input wire [FUNC_N-1:0] msix_take,
 
     // function-level reset of the registers
     output wire              flr_reset_valid,
@@ -140,6 +142,15 @@ module spk_tdi_func #(
   // --------------------------------------------------------------------------
   // Selected function of the command
   // --------------------------------------------------------------------------
+  // Quiescent for the decision: settled, and no request taken on s_msix now
+  reg [FUNC_N-1:0] decide_ok;
+  integer d;
+  always @(*) begin
+    for (d = 0; d < FUNC_N; d = d + 1) begin
+      decide_ok[d] = settle_reg[d*2+:2] == SETTLE_LAST && quiescent[d] && !msix_take[d];
+    end
+  end
+
   // Selected through the one-hot copy of the command function, which keeps
   // the command decision a few gates deep
   reg [FUNC_N-1:0] func_usable;
@@ -160,8 +171,7 @@ module spk_tdi_func #(
       cmd_if_fence     = cmd_if_fence | (fence_reg[c] && func_sel_reg[c]);
       cmd_if_flr       = cmd_if_flr | (flr_pend_reg[c] && func_sel_reg[c]);
       cmd_if_quiet     = cmd_if_quiet | (quiescent[c] && func_sel_reg[c]);
-      cmd_if_settled   = cmd_if_settled |
-          (settle_reg[c*2+:2] == SETTLE_LAST && hold_reg[c] && quiescent[c] && func_sel_reg[c]);
+      cmd_if_settled   = cmd_if_settled | (decide_ok[c] && hold_reg[c] && func_sel_reg[c]);
       cmd_if_scrubbed  = cmd_if_scrubbed | (scrub_reg[c*2+:2] == SC_DONE && func_sel_reg[c]);
       cmd_bound_usable = cmd_bound_usable | (func_usable[c] && func_sel_reg[c]);
     end
@@ -213,20 +223,22 @@ module spk_tdi_func #(
   // --------------------------------------------------------------------------
   // Receive hold
   // --------------------------------------------------------------------------
-  // The hold is predicted one cycle ahead from the settle count, so it covers
-  // the decision cycle and the one after it. A request taken just before the
-  // rise is busy in the decision cycle and fails it. STOP and UNLOCK hold
-  // only once the scrub is done, LOCK only while the snapshot port is open,
-  // and the snapshot cycle never extends the hold.
+  // The hold rises only when the decision in its first cycle is certain, so
+  // it also needs no request of the function entering the router's first
+  // stage or taken on s_msix in the cycle before. It is kept for the cycle
+  // after a decision, and the snapshot cycle never extends it.
   reg [FUNC_N-1:0] hold_want;
+  reg [FUNC_N-1:0] hold_rise;
+  reg [FUNC_N-1:0] hold_keep;
   integer h;
   always @(*) begin
     for (h = 0; h < FUNC_N; h = h + 1) begin
-      hold_want[h] = cmd_hold && func_sel_reg[h] && (!stop_op || scrub_reg[h*2+:2] == SC_DONE);
-      hold_next[h] = hold_want[h] && !link_reset && !cmd_snap &&
-          rx_block_reg[h] && dma_block_reg[h] && quiescent[h] &&
-          settle_reg[h*2+:2] >= SETTLE_LAST - 2'd1 &&
-          (stop_op || snap_req_ready);
+      hold_want[h] = cmd_hold && func_sel_reg[h] && !link_reset && !cmd_snap &&
+          (!stop_op || scrub_reg[h*2+:2] == SC_DONE);
+      hold_rise[h] = !hold_reg[h] && rx_block_reg[h] && dma_block_reg[h] && quiescent[h] &&
+          settle_reg[h*2+:2] >= SETTLE_LAST - 2'd1 && !rx_busy_next[h] && !msix_take[h];
+      hold_keep[h] = hold_reg[h] && decide_ok[h];
+      hold_next[h] = hold_want[h] && (hold_rise[h] || hold_keep[h]);
     end
   end
 

@@ -213,6 +213,7 @@ module spk_top #(
   wire                                  rtr_cpl_tx_h4;
   wire [                          10:0] rtr_cpl_tx_len_dw;
   wire [                    FUNC_N-1:0] rtr_rx_busy;
+  wire [                    FUNC_N-1:0] rtr_rx_busy_next;
   wire                                  rtr_ready;
   wire                                  rx_sfail_valid;
   wire [                  STREAM_W-1:0] rx_sfail_stream;
@@ -416,6 +417,7 @@ module spk_top #(
   wire                                  vfe_clear_evt;
   wire                                  flr_reset_ready;
   wire                                  snap_req_ready;
+  wire [                    FUNC_N-1:0] cfg_rx_busy;
   wire                                  snap_rd_done;
   wire [                          31:0] snap_rd_data;
   wire [                           7:0] cfg_bus;
@@ -573,7 +575,17 @@ module spk_top #(
 
   assign unit_rst = rst | link_reset;
   assign rx_busy  = rtr_rx_busy | rxs_rx_busy;
-  assign tx_busy  = txq_busy | msix_busy;
+
+  // Requests that make a function busy from the next cycle
+  wire [FUNC_N-1:0] msix_take;
+  genvar take_index;
+  generate
+    for (take_index = 0; take_index < FUNC_N; take_index = take_index + 1) begin : g_msix_take
+      assign msix_take[take_index] = s_msix_valid && s_msix_ready &&
+          s_msix_func == take_index[7:0];
+    end
+  endgenerate
+  assign tx_busy  = txq_busy | msix_busy | cfg_rx_busy;
   assign pf_reset = func_reset_valid && (func_reset_func == {FUNC_W{1'b0}});
 
   // --------------------------------------------------------------------------
@@ -758,7 +770,8 @@ module spk_top #(
       .cfg_vf_en          (cfg_vf_en),
       .cfg_vf_mse         (cfg_vf_mse),
       .cfg_num_vfs        (cfg_num_vfs),
-      .rtr_rx_busy        (rtr_rx_busy)
+      .rtr_rx_busy        (rtr_rx_busy),
+      .rtr_rx_busy_next   (rtr_rx_busy_next)
   );
 
   // the receive stream engine sees each parser beat as the router takes it
@@ -1475,6 +1488,7 @@ module spk_top #(
       .snap_req_valid       (snap_req_valid),
       .snap_req_func        (snap_req_func),
       .snap_req_ready       (snap_req_ready),
+      .cfg_rx_busy          (cfg_rx_busy),
       .snap_rd_valid        (snap_rd_valid),
       .snap_rd_func         (snap_rd_func),
       .snap_rd_word         (snap_rd_word),
@@ -1562,6 +1576,8 @@ module spk_top #(
       .dma_axi_busy   (dma_axi_busy),
       .rx_busy        (rx_busy),
       .mmio_busy      (mmio_busy),
+      .rx_busy_next   (rtr_rx_busy_next),
+      .msix_take      (msix_take),
       .rx_key_valid   (rx_key_valid),
       .tx_key_valid   (tx_key_valid),
       .kz_valid       (kz_valid),

@@ -29,7 +29,8 @@ module spk_tdi_chk #(
     input wire [          FUNC_N-1:0] if_rx_block,
     input wire [          FUNC_N-1:0] if_rx_hold,
     input wire [          FUNC_N-1:0] if_quiescent,
-    input wire [          FUNC_N-1:0] scrub_clear
+    input wire [          FUNC_N-1:0] scrub_clear,
+    input wire [          FUNC_N-1:0] msix_take
 );
 
   // --------------------------------------------------------------------------
@@ -43,6 +44,10 @@ module spk_tdi_chk #(
 
   a_snap_done :
   assert property (@(posedge clk) disable iff (rst) snap_req_valid && snap_req_ready |=> ##1 cmd_done);
+
+  a_snap_wait :
+  assert property (@(posedge clk) disable iff (rst)
+    snap_req_valid && !snap_req_ready |=> snap_req_valid);
 
   a_scrub_reset :
   assert property (@(posedge clk) rst |-> scrub_req == '0);
@@ -190,6 +195,12 @@ module spk_tdi_chk #(
       a_hold_short :
       assert property (@(posedge clk) disable iff (rst) !(if_rx_hold[g] && hold_q && hold_qq));
 
+      // The hold rises only for a decision that will be made, which an
+      // s_msix request, or for the PF a DOE interrupt, can still spoil
+      a_hold_certain :
+      assert property (@(posedge clk) disable iff (rst)
+        if_rx_hold[g] && !hold_q |-> if_quiescent[g] || msix_take[g] || g == 0);
+
       // Only LOCK enters CONFIG_LOCKED, and only STOP and UNLOCK return to
       // CONFIG_UNLOCKED, so these changes are the commands' own. A link
       // reset in the decision cycle drops the hold a cycle early.
@@ -230,5 +241,6 @@ bind spk_tdi spk_tdi_chk #(
     .if_rx_block    (if_rx_block),
     .if_rx_hold     (if_rx_hold),
     .if_quiescent   (if_quiescent),
-    .scrub_clear    (scrub_clear)
+    .scrub_clear    (scrub_clear),
+    .msix_take      (msix_take)
 );

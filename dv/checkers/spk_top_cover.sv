@@ -741,6 +741,7 @@ module spk_top_cover #(
   // ==========================================================================
   localparam logic [2:0] CMD_WAIT = 3'd2;
   localparam logic [2:0] CMD_SNAP = 3'd3;
+  localparam logic [2:0] CMD_SNAP_WAIT = 3'd6;
   logic [FUNC_N-1:0] if_rx_hold_last;
   logic [       2:0] cmd_state_last;
   always @(posedge clk) begin
@@ -757,10 +758,10 @@ module spk_top_cover #(
   cover property (@(posedge clk) disable iff (rst)
                   |(if_rx_hold_last & ~if_rx_hold) && cmd_state == CMD_WAIT);
 
-  // LOCK decided but the snapshot port was closed
-  c_snap_retry :
+  // LOCK changed the state, and the snapshot waits for the configuration space
+  c_snap_wait :
   cover property (@(posedge clk) disable iff (rst)
-                  cmd_state_last == CMD_SNAP && cmd_state == CMD_WAIT);
+                  cmd_state_last == CMD_SNAP && cmd_state == CMD_SNAP_WAIT);
 
   // ==========================================================================
   // Interface states, commands and streams

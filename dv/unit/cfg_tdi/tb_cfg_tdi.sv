@@ -103,6 +103,9 @@ module tb_cfg_tdi;
   logic [2:0] rx_sfail_cause = '0, tx_sfail_cause = '0;
   logic [FUNC_N-1:0] txq_busy = '0, dma_busy = '0, rx_busy = '0, mmio_busy = '0;
   logic [FUNC_N-1:0] dma_axi_busy = '0;
+  logic [FUNC_N-1:0] rx_busy_next;
+  logic [FUNC_N-1:0] msix_take = '0;
+  wire [FUNC_N-1:0] cfg_rx_busy;
   logic [KEY_N-1:0] rx_key_valid = '0, tx_key_valid = '0;
   wire kz_valid, kz_all;
   wire [STREAM_W-1:0] kz_stream;
@@ -173,6 +176,9 @@ module tb_cfg_tdi;
   // --------------------------------------------------------------------------
   // Design under test
   // --------------------------------------------------------------------------
+  // A request at the filter port is in the router's first stage
+  always_comb rx_busy_next = wf_valid ? FUNC_N'(1) << wf_func : '0;
+
   spk_cfg #(
       .FUNC_N(FUNC_N),
       .FUNC_W(FUNC_W),
@@ -231,6 +237,7 @@ module tb_cfg_tdi;
       .snap_req_valid(snap_req_valid),
       .snap_req_func(snap_req_func),
       .snap_req_ready(snap_req_ready),
+      .cfg_rx_busy(cfg_rx_busy),
       .snap_rd_valid(snap_rd_valid),
       .snap_rd_func(snap_rd_func),
       .snap_rd_word(snap_rd_word),
@@ -310,11 +317,13 @@ module tb_cfg_tdi;
       .tx_sfail_valid(tx_sfail_valid),
       .tx_sfail_stream(tx_sfail_stream),
       .tx_sfail_cause(tx_sfail_cause),
-      .txq_busy(txq_busy),
+      .txq_busy(txq_busy | cfg_rx_busy),
       .dma_busy(dma_busy),
       .dma_axi_busy(dma_axi_busy),
       .rx_busy(rx_busy),
       .mmio_busy(mmio_busy),
+      .rx_busy_next(rx_busy_next),
+      .msix_take(msix_take),
       .rx_key_valid(rx_key_valid),
       .tx_key_valid(tx_key_valid),
       .kz_valid(kz_valid),

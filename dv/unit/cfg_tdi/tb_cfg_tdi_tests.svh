@@ -1468,8 +1468,10 @@ task automatic expect_lock_snapshot(input int f, input logic [31:0] gen_before,
 endtask
 
 // A configuration read of the PF reaches the engine in the cycle offset
-// after the start of quiescence, with the LOCK of f waiting
-task automatic engine_busy_case(input int f, input int offset, input int first,
+// after the start of quiescence, with the LOCK of f waiting. The decision is
+// not delayed, and the snapshot waits for the engine unless it is requested
+// in the cycle in which the read arrives.
+task automatic engine_busy_case(input int f, input int offset, input bit late,
                                 input string what);
   longint quiet;
   logic [31:0] gen, value;
@@ -1483,18 +1485,30 @@ task automatic engine_busy_case(input int f, input int offset, input int first,
     end
     cmd_wait(st);
   join
-  check(st == ST_OK && state_of(f) == LOCKED && watch_hold.size() == first + 2 &&
-        watch_snap.size() == 1 && watch_change.size() == 1 &&
-        watch_hold[first] > quiet + offset && watch_hold[first+1] == watch_hold[first] + 1 &&
-        watch_snap[0] == watch_hold[first+1] && watch_change[0] == watch_snap[0] + 1,
-        $sformatf("%s: status %0d state %0d, hold at%s, snapshot at%s, new state at%s", what, st,
-                  state_of(f), cycles_after(watch_hold, quiet), cycles_after(watch_snap, quiet),
-                  cycles_after(watch_change, quiet)));
-  while (watch_hold.size() > first) void'(watch_hold.pop_back());
+  check(st == ST_OK && state_of(f) == LOCKED && watch_snap.size() == 1 &&
+        (late ? watch_snap[0] > quiet + 4 && watch_snap[0] < quiet + 20 :
+                watch_snap[0] == quiet + 4),
+        $sformatf("%s: status %0d state %0d, snapshot at%s", what, st, state_of(f),
+                  cycles_after(watch_snap, quiet)));
   watch_snap.delete();
-  watch_change.delete();
-  expect_hold_cycles(quiet, first == 1 ? " 3" : " 3 4", "", "", {what, ", first attempt"});
+  expect_hold_cycles(quiet, " 3 4", "", " 5", what);
   expect_lock_snapshot(f, gen, DEVCTL_DEFAULT[15:0], what);
+  cmd(OP_UNLOCK, f, 0, 0, ST_OK, {what, ": UNLOCK"});
+endtask
+
+// An s_msix request of the function taken in the decision cycle fails the
+// decision, and one taken in the cycle before delays the hold
+task automatic msix_take_case(input int f, input int offset, input string what);
+  longint quiet;
+  held_command(OP_LOCK, f, what, quiet);
+  wait_cycles(offset - 1);
+  msix_take[f] = 1'b1;
+  @(negedge clk);
+  msix_take[f] = 1'b0;
+  cmd_wait(st);
+  check(st == ST_OK && state_of(f) == LOCKED, $sformatf("%s: status %0d", what, st));
+  expect_hold_cycles(quiet, offset == 4 ? " 3 5 6" : " 4 5", offset == 4 ? " 6" : " 5",
+                     offset == 4 ? " 7" : " 6", what);
   cmd(OP_UNLOCK, f, 0, 0, ST_OK, {what, ": UNLOCK"});
 endtask
 
@@ -1527,8 +1541,9 @@ task automatic test_hold_timing();
   check(st == ST_OK && state_of(2) == UNLOCKED, $sformatf("hold UNLOCK: status %0d", st));
   expect_hold_cycles(quiet, " 3 4", "", " 5", "hold UNLOCK");
 
-  // A write taken in the cycle before the hold fails the decision. It is
-  // decided as unlocked, applied, and then taken into the snapshot.
+  // A write in the router's first stage in the cycle before the hold would
+  // rise delays the hold. The write is decided as unlocked, applied, and
+  // then taken into the snapshot.
   cmd(OP_BIND, 2, 0, 0, ST_OK, "hold late write: BIND 2 0");
   cfg_read(2, R_VSEC_GEN, gen);
   held_command(OP_LOCK, 2, "hold late write", quiet);
@@ -1539,19 +1554,28 @@ task automatic test_hold_timing();
   check(st == ST_OK && state_of(2) == LOCKED && dec == ALLOW,
         $sformatf("hold late write: status %0d decision %0d", st, dec));
   check(released > quiet + 4, $sformatf("hold late write: busy until %0d", released - quiet));
-  expect_hold_cycles(quiet, $sformatf(" 3 %0d %0d", released - quiet + 3, released - quiet + 4),
+  expect_hold_cycles(quiet, $sformatf(" %0d %0d", released - quiet + 3, released - quiet + 4),
                      $sformatf(" %0d", released - quiet + 4),
                      $sformatf(" %0d", released - quiet + 5), "hold late write");
   expect_lock_snapshot(2, gen, 16'h2810, "hold late write");
   cmd(OP_UNLOCK, 2, 0, 0, ST_OK, "hold late write: UNLOCK");
   expect_write(2, R_DEVCTL, 4'h3, DEVCTL_DEFAULT, ALLOW, "hold late write: DEVCTL restored");
 
-  // The configuration space is busy in the decision cycle, or only in the
-  // snapshot cycle, which returns LOCK to its wait
+  // The configuration space is busy in the decision cycle or the cycle
+  // after it, or takes a read in the cycle of the snapshot request
   cmd(OP_BIND, 2, 0, 0, ST_OK, "hold engine: BIND 2 0");
-  engine_busy_case(2, 2, 1, "hold engine busy at the decision");
+  engine_busy_case(2, 2, 1'b1, "hold engine busy at the decision");
   cmd(OP_BIND, 2, 0, 0, ST_OK, "hold engine: BIND 2 0 again");
-  engine_busy_case(2, 3, 2, "hold engine busy at the snapshot");
+  engine_busy_case(2, 3, 1'b1, "hold engine busy at the snapshot");
+  cmd(OP_BIND, 2, 0, 0, ST_OK, "hold engine: BIND 2 0 third");
+  engine_busy_case(2, 4, 1'b0, "hold engine read beside the snapshot");
+
+  // An MSI-X request of the function in the cycle before the hold, and in
+  // the decision cycle
+  cmd(OP_BIND, 2, 0, 0, ST_OK, "hold msix: BIND 2 0");
+  msix_take_case(2, 3, "hold msix before the hold");
+  cmd(OP_BIND, 2, 0, 0, ST_OK, "hold msix: BIND 2 0 again");
+  msix_take_case(2, 4, "hold msix in the decision cycle");
   cmd(OP_STREAM_OFF, 0, 0, 0, ST_OK, "STREAM_OFF after the hold cases");
 endtask
 

@@ -124,6 +124,7 @@ module tb_rx_router;
   logic cfg_vf_mse;
   logic [15:0] cfg_num_vfs;
   logic [FUNC_N-1:0] rtr_rx_busy;
+  logic [FUNC_N-1:0] rtr_rx_busy_next;
 
   // --------------------------------------------------------------------------
   // DUT: parser then router
@@ -244,7 +245,8 @@ module tb_rx_router;
       .cfg_vf_en          (cfg_vf_en),
       .cfg_vf_mse         (cfg_vf_mse),
       .cfg_num_vfs        (cfg_num_vfs),
-      .rtr_rx_busy        (rtr_rx_busy)
+      .rtr_rx_busy        (rtr_rx_busy),
+      .rtr_rx_busy_next   (rtr_rx_busy_next)
   );
 
   // --------------------------------------------------------------------------
