@@ -2116,6 +2116,69 @@ def msix_table_and_interrupts():
 
 
 @case
+def interrupts_taken_while_a_command_runs():
+    def with_vector(env):
+        env.ep.cfg.funcs[0].msix_ctrl |= 0x8000
+        env.ep.cfg.msix[0].entries[3] = [0xFEE00000, 0, 0x33, 0]
+        return tlps.mem_write(0x0200, 0xFEE00000, (0x33).to_bytes(4, "little"))
+
+    # LOCK: each request sends once, clear or on the stream
+    env, bridge = racing_pf()
+    mwr = with_vector(env)
+    env.now = 10
+    assert bridge._cmd(["2", "0", "0", "0"]) == "0"
+    env.now = 12
+    assert bridge._msix_free(["0", "3"]) == "free"
+    assert bridge._msix_free(["0", "3"]) == "free"
+    env.tx_tlp(leaving(env, mwr), 20)
+    env.now = 30
+    assert bridge._cmd_done([]) == "0"
+    env.tx_tlp(leaving(env, mwr, 1), 32)
+    assert bridge._msix_free_end(["0"]) == "0" and env.failed == 0
+
+    # and none may be lost, since LOCK raises no fence
+    env, bridge = racing_pf()
+    with_vector(env)
+    assert bridge._cmd(["2", "0", "0", "0"]) == "0"
+    assert bridge._msix_free(["0", "3"]) == "free"
+    assert bridge._cmd_done([]) == "0"
+    assert quiet(lambda: bridge._msix_free_end(["0"])) == "1" and env.failed == 1
+
+    # STOP: on the stream, dropped under the fence, or clear after the end
+    env, bridge = running_pf()
+    mwr = with_vector(env)
+    assert bridge._cmd(["4", "0", "0", "0"]) == "0"
+    for _ in range(3):
+        assert bridge._msix_free(["0", "3"]) == "free"
+    env.tx_tlp(leaving(env, mwr, 1), 20)
+    assert bridge._cmd_done([]) == "0"
+    env.tx_tlp(leaving(env, mwr), 40)
+    assert bridge._msix_free_end(["0"]) == "1" and env.failed == 0
+
+    # a fixed request after the end takes a clear MWr ahead of a free one
+    env, bridge = running_pf()
+    mwr = with_vector(env)
+    assert bridge._cmd(["4", "0", "0", "0"]) == "0"
+    assert bridge._msix_free(["0", "3"]) == "free"
+    assert bridge._cmd_done([]) == "0"
+    assert bridge._msix(["0", "3"]) == "send"
+    env.tx_tlp(leaving(env, mwr), 40)
+    assert bridge._msix_free_end(["0"]) == "1" and env.failed == 0 and not env.ep.msix_out
+
+    # a free request never leaves on a stream the function has not used
+    env, bridge = running_pf()
+    mwr = with_vector(env)
+    assert bridge._cmd(["4", "0", "0", "0"]) == "0"
+    assert bridge._msix_free(["0", "3"]) == "free"
+    for sub in range(3):
+        env.make_key(TX, 2, sub, 0, 0x40)
+        env.key_loaded(TX, 2, sub, 0)
+    env.ep.active[2] = True
+    quiet(lambda: env.tx_tlp(leaving(env, mwr, 2), 20))
+    assert env.failed >= 1
+
+
+@case
 def doe_exchange_and_abort():
     ep = enumerated()
     doe = ep.cfg.doe

@@ -1,6 +1,7 @@
 # ============================================================================
 # bridge.py : text commands from the testbench to the model
 # ============================================================================
+import copy
 import traceback
 
 from . import aer
@@ -317,6 +318,39 @@ def _msix(args):
     return decision
 
 
+def _msix_free(args):
+    """A request of a function whose LOCK, STOP or UNLOCK is running, taken
+    where the design may see the state before or after the command. It sends
+    under either state, and may be dropped when the command has raised the
+    fence. The vector must be enabled and unmasked."""
+    f, v = _int(args[0]), _int(args[1])
+    ep = env.ep
+    if not ep.cfg.exists(f) or v >= ep.cfg.msix[f].vectors:
+        return "drop"
+    after = copy.deepcopy(ep)
+    after.finish_wait()
+    addr, data = ep.cfg.msix[f].message(v)
+    protections = (ep.protection(f), after.protection(f))
+    env.msix_stamp(("model",))
+    ep.msix_out.append({"func": f, "vector": v, "addr": addr, "data": data,
+                        "protection": protections[0], "protections": protections,
+                        "optional": bool(ep.fence[f]), "taken": env.now})
+    env.msix_stamp(("port",))
+    return "free"
+
+
+def _msix_free_end(args):
+    """The requests of _msix_free that have not left m_tx are dropped, which
+    only a fence allows. Returns how many were dropped."""
+    f = _int(args[0])
+    left = [e for e in env.ep.msix_out if e["func"] == f and "protections" in e]
+    for entry in left:
+        env.check(entry["optional"], "MSI-X MWr of function %d vector %d taken at cycle %d "
+                  "never sent" % (f, entry["vector"], entry["taken"]))
+    env.ep.msix_out[:] = [e for e in env.ep.msix_out if not any(e is x for x in left)]
+    return "%d" % len(left)
+
+
 def _doe_fw_rd(args):
     return "%08x" % env.ep.cfg.doe.fw_read(_int(args[0]))
 
@@ -402,6 +436,8 @@ COMMANDS = {
     "irq_events": _irq_events,
     "timeout": _timeout,
     "msix": _msix,
+    "msix_free": _msix_free,
+    "msix_free_end": _msix_free_end,
     "msix_seen": lambda a: "%d" % getattr(env, "msix_seen", 0),
     "messages_seen": lambda a: "%d" % getattr(env, "messages_seen", 0),
     "cpl_bogus": lambda a: _send(env.completion_bogus(_int(a[0]), _int(a[1]))),

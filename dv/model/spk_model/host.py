@@ -1302,7 +1302,15 @@ class Environment:
         if not match:
             return False
         exact = [e for e in match if e["addr"] is not None]
-        entry = (exact or match)[0]
+        pool = exact or match
+        entry = pool[0]
+        # Requests taken while a command of their function ran may each leave
+        # under either state, and those of a fence may be dropped, so a fixed
+        # entry of the same protection is taken first and a free one after it
+        if any("protections" in e for e in pool):
+            fixed = [e for e in pool if "protections" not in e and e["protection"] == protection]
+            free = [e for e in pool if protection in e.get("protections", ())]
+            entry = (fixed or free or pool)[0]
         self.quiesce_left(entry)
         out.remove(entry)
         data = int.from_bytes(bytes(tlp.data)[:4], "little")
@@ -1317,7 +1325,8 @@ class Environment:
                    "MSI-X MWr requester id %#x" % int(tlp.requester_id))
         self.check(wire.header_dw(tlps.header_bytes(tlp)) == (3 if tlp.address < 1 << 32 else 4),
                    "MSI-X MWr header size")
-        self.check(protection == entry["protection"] or entry["optional"],
+        self.check(protection in entry.get("protections", (entry["protection"],))
+                   or entry["optional"] and "protections" not in entry,
                    "MSI-X MWr of function %d protection %s, expected %s"
                    % (func, protection, entry["protection"]))
         self.msix_seen = getattr(self, "msix_seen", 0) + 1
