@@ -144,9 +144,10 @@ top-cpl-end-held, top-cpl-end-held-small       A 4-beat read ended by UR, CA or 
                                                ``s_dma_rready`` low, then a CplD of 64 bytes, a CA copy,
                                                the CplD of the rest and a CRS copy, for a VF unlocked
                                                and a VF in RUN
-top-aer-mmio-header, top-aer-mmio-header-small Header log of MMIO reads that end with SLVERR or DECERR
+top-aer-mmio-header                            Header log of MMIO reads that end with SLVERR or DECERR
                                                and of MSI-X table accesses of the wrong size, for the PF
                                                and for a VF whose BAR0 is above 4 GiB
+top-aer-mmio-header-small                      The same test in the small build
 top-aer-mmio-write, top-aer-mmio-write-small   Header log of MMIO writes answered with SLVERR or DECERR,
                                                alone, among writes of other functions and failing
                                                reads, on a stream, and behind a first error, and of
@@ -161,6 +162,12 @@ top-hold-sweep, top-hold-sweep-small           Host requests of a VF at each off
                                                LOCK, STOP and UNLOCK under completions at full rate, the
                                                stall of ``s_rx`` against the same requests without the
                                                command, and every outcome
+top-hold-msix, top-hold-msix-small             Interrupt requests of a VF on ``s_msix`` at each offset
+                                               from the CMD write of LOCK, STOP and UNLOCK and in every
+                                               cycle for 40 cycles, and of another VF, with the MWr of
+                                               each request, the end of the command and its state, also
+                                               with a CfgRd0 of the VF after each request and the stall
+                                               of ``s_rx`` against the same traffic without the command
 top-stream-frame, top-stream-frame-small       Stream writes whose frame is shorter or longer than their
                                                Length, then the next write of the sub-stream
 top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start

@@ -416,6 +416,10 @@ module tb;
   int msix_gap_pct = 0;
   bit msix_offer_at_reset_end = 0;
 
+  // Requests of this function are taken while its command may or may not
+  // have changed its state, so the model accepts either outcome
+  int msix_free_func = -1;
+
   always @(posedge clk) begin
     if (rst && !msix_offer_at_reset_end) begin
       s_msix_valid <= 1'b0;
@@ -424,7 +428,9 @@ module tb;
     end else begin
       msix_offer_at_reset_end <= 1'b0;
       if (s_msix_valid && s_msix_ready) begin
-        void'(py($sformatf("msix %0d %0d", s_msix_func, s_msix_vector)));
+        if (int'(s_msix_func) == msix_free_func)
+          void'(py($sformatf("msix_free %0d %0d", s_msix_func, s_msix_vector)));
+        else void'(py($sformatf("msix %0d %0d", s_msix_func, s_msix_vector)));
         msix_taken++;
       end
       if ((!s_msix_valid || s_msix_ready) && msix_queue.size() != 0
@@ -739,6 +745,7 @@ module tb;
   `include "spk_tb_tests_aer_write.svh"
   `include "spk_tb_tests_hold.svh"
   `include "spk_tb_tests_hold_sweep.svh"
+  `include "spk_tb_tests_hold_msix.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -768,6 +775,7 @@ module tb;
   localparam int GROUP_HOLD     = 18;
   localparam int GROUP_AER_WRITE = 19;
   localparam int GROUP_HOLD_SWEEP = 20;
+  localparam int GROUP_HOLD_MSIX = 21;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
@@ -779,6 +787,7 @@ module tb;
     if (aer_write_test(name)) return GROUP_AER_WRITE;
     if (hold_test(name)) return GROUP_HOLD;
     if (hold_sweep_test(name)) return GROUP_HOLD_SWEEP;
+    if (hold_msix_test(name)) return GROUP_HOLD_MSIX;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
           "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
@@ -943,6 +952,10 @@ module tb;
       GROUP_HOLD_SWEEP:
         fork
           run_test_hold_sweep(test_name);
+        join
+      GROUP_HOLD_MSIX:
+        fork
+          run_test_hold_msix(test_name);
         join
       // The other fence tests, and any name that no group takes
       default:

@@ -25,7 +25,7 @@ TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh 
                 $(TOP_DIR)/spk_tb_tests_status.svh \
                 $(TOP_DIR)/spk_tb_tests_corner.svh $(TOP_DIR)/spk_tb_tests_scrub.svh \
                 $(TOP_DIR)/spk_tb_tests_aer_write.svh $(TOP_DIR)/spk_tb_tests_hold.svh \
-                $(TOP_DIR)/spk_tb_tests_hold_sweep.svh
+                $(TOP_DIR)/spk_tb_tests_hold_sweep.svh $(TOP_DIR)/spk_tb_tests_hold_msix.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -286,6 +286,14 @@ TOP_CASES += \
 TOP_CASES += \
     top-hold-sweep:large:115:1320000 \
     top-hold-sweep-small:small:116:1420000
+
+# An interrupt request of VF 2 on s_msix at each offset from the CMD write of
+# LOCK, STOP and UNLOCK, and in every cycle for 40 cycles, then the same with
+# requests of VF 3, each also with a CfgRd0 of VF 2 in the cycle after every
+# request
+TOP_CASES += \
+    top-hold-msix:large:117:400000 \
+    top-hold-msix-small:small:118:400000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
