@@ -1084,3 +1084,15 @@ microarchitecture, and specification sections 6.2 and 6.4 give the new rules.
        before the state changes and is held in the snapshot.
      - ``make test-top-lock-cfg-busy`` in both builds, ``make test-cfg_tdi``
        (``engine_busy_case``), ``make formal-locked-field``
+   * - 3
+     - With the snapshot no longer tied to an idle configuration space, the
+       locked-field proof found a LOCK of the PF decided while a
+       function-level reset request of the PF, left from before an ERROR,
+       still waited for the busy configuration space. The reset then cleared
+       the PF's BAR while it was CONFIG_LOCKED. An Initiate FLR of the PF in
+       ERROR, applied before a VF locked and reset after, cleared the VF's
+       fields the same way.
+     - high
+     - The hold and the decision also wait while a register reset of any
+       function is requested of the configuration space or pending in it.
+     - ``make formal-locked-field``

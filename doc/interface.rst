@@ -1028,13 +1028,18 @@ starts in the decision cycle, and only when the decision will be made in
 it: the function has been quiescent with both blocks up for 3 cycles, for
 STOP and UNLOCK with its scrub done, and in the cycle before the hold no
 request of the function is in the router's first stage and none is taken
-on ``s_msix``. A held request also holds the TLPs received behind it, so
-the hold of one command stalls the receive stream for at most 2 cycles.
+on ``s_msix``. Both also wait while a reset of the registers of any
+function is still to be made by the configuration space (the end of a
+function-level reset, or Initiate FLR of a function in ERROR as in section
+7.2), because a reset of the PF also resets every VF. A
+held request also holds the TLPs received behind it, so the hold of one
+command stalls the receive stream for at most 2 cycles.
 
 The decision is not made if the function is busy in the decision cycle all
 the same, which an MSI-X request of the function taken on ``s_msix`` in that
-cycle, or a DOE interrupt of the PF raised in it, can cause. The hold then
-ends after that one cycle and the command waits on.
+cycle, or a DOE interrupt of the PF raised in it, can cause, nor when such
+a reset becomes due in the cycle before. The
+hold then ends after that one cycle and the command waits on.
 
 6.3 Fences and scrub
 --------------------

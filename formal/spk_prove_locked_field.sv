@@ -128,6 +128,7 @@ module spk_prove_locked_field #(
   reg [FUNC_N-1:0] pend_busy;
   reg [FUNC_N-1:0] port_busy;
   wire [FUNC_N-1:0] cfg_rx_busy;
+  wire              cfg_reset_pend;
   integer b;
   always @* begin
     for (b = 0; b < FUNC_N; b = b + 1) begin
@@ -246,6 +247,7 @@ module spk_prove_locked_field #(
       .snap_req_func        (snap_req_func),
       .snap_req_ready       (snap_req_ready),
       .cfg_rx_busy          (cfg_rx_busy),
+      .cfg_reset_pend       (cfg_reset_pend),
       .snap_rd_valid        (snap_rd_valid),
       .snap_rd_func         (snap_rd_func),
       .snap_rd_word         (snap_rd_word),
@@ -332,6 +334,7 @@ module spk_prove_locked_field #(
       .mmio_busy      (mmio_busy),
       .rx_busy_next   (port_busy),
       .msix_take      ({FUNC_N{1'b0}}),
+      .cfg_reset_pend (cfg_reset_pend),
       .rx_key_valid   (rx_key_valid),
       .tx_key_valid   (tx_key_valid),
       .kz_valid       (),

@@ -72,6 +72,7 @@ module spk_cfg #(
     input  wire [          FUNC_W-1:0] snap_req_func,
     output wire                        snap_req_ready,
     output wire [          FUNC_N-1:0] cfg_rx_busy,
+    output wire                        cfg_reset_pend,
     output wire                        func_reset_valid,
     output wire [          FUNC_W-1:0] func_reset_func,
 
@@ -300,6 +301,7 @@ module spk_cfg #(
       .snap_req_func        (snap_req_func),
       .snap_req_ready       (snap_req_ready),
       .req_busy             (cfg_rx_busy),
+      .reset_pend           (cfg_reset_pend),
       .func_reset_valid     (func_reset_valid),
       .func_reset_func      (func_reset_func),
       .snap_rd_valid        (snap_rd_valid),

@@ -50,6 +50,7 @@ module spk_cfg_engine #(
     input  wire [FUNC_W-1:0] snap_req_func,
     output wire              snap_req_ready,
     output wire [FUNC_N-1:0] req_busy,
+    output wire              reset_pend,
     output wire              func_reset_valid,
     output wire [FUNC_W-1:0] func_reset_func,
     input  wire              snap_rd_valid,
@@ -541,6 +542,7 @@ module spk_cfg_engine #(
   assign cfg_req_ready         = req_open;
   assign flr_reset_ready       = flr_open;
   assign snap_req_ready        = snap_open;
+  assign reset_pend            = error_reset_pend_reg;
   assign req_busy              = req_active ? {{(FUNC_N - 1) {1'b0}}, 1'b1} << op_func_reg :
       {FUNC_N{1'b0}};
   assign cfg_cpl_tx_valid      = eng_reg == E_CPL && cpl_hdr_pend_reg;

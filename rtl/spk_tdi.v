@@ -50,6 +50,7 @@ module spk_tdi #(
     input wire [FUNC_N-1:0] mmio_busy,
     input wire [FUNC_N-1:0] rx_busy_next,
     input wire [FUNC_N-1:0] msix_take,
+    input wire              cfg_reset_pend,
 
     // key store
     input  wire [(1<<KEY_W)-1:0] rx_key_valid,
@@ -298,6 +299,7 @@ module spk_tdi #(
       .scrub_clear     (scrub_clear),
       .rx_busy_next    (rx_busy_next),
       .msix_take       (msix_take),
+      .cfg_reset_pend  (cfg_reset_pend),
       .flr_reset_valid (flr_reset_valid),
       .flr_reset_func  (flr_reset_func),
       .flr_reset_ready (flr_reset_ready),

@@ -63,6 +63,7 @@ module spk_tdi_func #(
     input wire [FUNC_N-1:0] scrub_clear,
     input wire [FUNC_N-1:0] rx_busy_next,
     input wire [FUNC_N-1:0] msix_take,
+    input wire              cfg_reset_pend,
 
     // function-level reset of the registers
     output wire              flr_reset_valid,
@@ -142,12 +143,16 @@ module spk_tdi_func #(
   // --------------------------------------------------------------------------
   // Selected function of the command
   // --------------------------------------------------------------------------
-  // Quiescent for the decision: settled, and no request taken on s_msix now
+  // Quiescent for the decision: settled, no request taken on s_msix now,
+  // and no register reset still to come from the configuration space, which
+  // would reset the registers of a function just locked
+  wire reset_pend = cfg_reset_pend || flr_valid_reg;
   reg [FUNC_N-1:0] decide_ok;
   integer d;
   always @(*) begin
     for (d = 0; d < FUNC_N; d = d + 1) begin
-      decide_ok[d] = settle_reg[d*2+:2] == SETTLE_LAST && quiescent[d] && !msix_take[d];
+      decide_ok[d] = settle_reg[d*2+:2] == SETTLE_LAST && quiescent[d] && !msix_take[d] &&
+          !reset_pend;
     end
   end
 
@@ -236,7 +241,8 @@ module spk_tdi_func #(
       hold_want[h] = cmd_hold && func_sel_reg[h] && !link_reset && !cmd_snap &&
           (!stop_op || scrub_reg[h*2+:2] == SC_DONE);
       hold_rise[h] = !hold_reg[h] && rx_block_reg[h] && dma_block_reg[h] && quiescent[h] &&
-          settle_reg[h*2+:2] >= SETTLE_LAST - 2'd1 && !rx_busy_next[h] && !msix_take[h];
+          settle_reg[h*2+:2] >= SETTLE_LAST - 2'd1 && !rx_busy_next[h] && !msix_take[h] &&
+          !reset_pend;
       hold_keep[h] = hold_reg[h] && decide_ok[h];
       hold_next[h] = hold_want[h] && (hold_rise[h] || hold_keep[h]);
     end

@@ -418,6 +418,7 @@ module spk_top #(
   wire                                  flr_reset_ready;
   wire                                  snap_req_ready;
   wire [                    FUNC_N-1:0] cfg_rx_busy;
+  wire                                  cfg_reset_pend;
   wire                                  snap_rd_done;
   wire [                          31:0] snap_rd_data;
   wire [                           7:0] cfg_bus;
@@ -1489,6 +1490,7 @@ module spk_top #(
       .snap_req_func        (snap_req_func),
       .snap_req_ready       (snap_req_ready),
       .cfg_rx_busy          (cfg_rx_busy),
+      .cfg_reset_pend       (cfg_reset_pend),
       .snap_rd_valid        (snap_rd_valid),
       .snap_rd_func         (snap_rd_func),
       .snap_rd_word         (snap_rd_word),
@@ -1578,6 +1580,7 @@ module spk_top #(
       .mmio_busy      (mmio_busy),
       .rx_busy_next   (rtr_rx_busy_next),
       .msix_take      (msix_take),
+      .cfg_reset_pend (cfg_reset_pend),
       .rx_key_valid   (rx_key_valid),
       .tx_key_valid   (tx_key_valid),
       .kz_valid       (kz_valid),

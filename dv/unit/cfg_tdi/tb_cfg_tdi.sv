@@ -106,6 +106,7 @@ module tb_cfg_tdi;
   logic [FUNC_N-1:0] rx_busy_next;
   logic [FUNC_N-1:0] msix_take = '0;
   wire [FUNC_N-1:0] cfg_rx_busy;
+  wire cfg_reset_pend;
   logic [KEY_N-1:0] rx_key_valid = '0, tx_key_valid = '0;
   wire kz_valid, kz_all;
   wire [STREAM_W-1:0] kz_stream;
@@ -238,6 +239,7 @@ module tb_cfg_tdi;
       .snap_req_func(snap_req_func),
       .snap_req_ready(snap_req_ready),
       .cfg_rx_busy(cfg_rx_busy),
+      .cfg_reset_pend(cfg_reset_pend),
       .snap_rd_valid(snap_rd_valid),
       .snap_rd_func(snap_rd_func),
       .snap_rd_word(snap_rd_word),
@@ -324,6 +326,7 @@ module tb_cfg_tdi;
       .mmio_busy(mmio_busy),
       .rx_busy_next(rx_busy_next),
       .msix_take(msix_take),
+      .cfg_reset_pend(cfg_reset_pend),
       .rx_key_valid(rx_key_valid),
       .tx_key_valid(tx_key_valid),
       .kz_valid(kz_valid),
