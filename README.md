@@ -471,10 +471,15 @@ Weaknesses found by tests, probes or reading the design:
   flag of a completion lookup undriven in its harness, and the proof script
   fixes such inputs before it frees the rest, so the proof does not explore
   poisoned completions. Poisoned completions are covered by simulation only.
-- LOCK can be delayed without bound by host traffic that keeps its function
-  from being quiescent for 4 cycles in a row, or by configuration accesses of
-  other functions that keep the configuration space busy in each decision
-  cycle (section 6.2). No test bounds this delay.
+- LOCK can be delayed without bound by traffic of its own function that
+  keeps it from being quiescent for 4 cycles in a row (section 6.2).
+- An `s_msix` request of the function taken in the decision cycle of LOCK,
+  STOP or UNLOCK, a DOE interrupt of the PF raised in it, or a register reset
+  that becomes due in the cycle before it, spoils the decision after the
+  hold has risen (section 6.2). A host request of the function held in that
+  cycle then costs one refused `s_rx` cycle beyond the command's own 2, and
+  the stall target is not bounded when such requests keep coming in the
+  decision cycles.
 - During `link_reset`, R beats of a read whose data had all arrived and
   verified may leave with OKAY and data rather than SLVERR.
 - The reference model accepts a DMA request of a function either taken or
