@@ -115,6 +115,7 @@ longint hold_msix_write_at = -1;
 
 longint hold_msix_taken[$];
 int hold_msix_taken_func[$];
+longint hold_msix_refused[$];
 longint hold_msix_read_planned[$];
 longint hold_msix_read_offered[$];
 
@@ -138,6 +139,7 @@ int hold_msix_hold_length[$];
 function automatic void hold_msix_clear();
   hold_msix_taken.delete();
   hold_msix_taken_func.delete();
+  hold_msix_refused.delete();
   hold_msix_read_planned.delete();
   hold_msix_read_offered.delete();
   hold_msix_mwr_at.delete();
@@ -192,6 +194,7 @@ always @(posedge clk) begin
       hold_msix_taken.push_back(longint'(cycle));
       hold_msix_taken_func.push_back(int'(s_msix_func));
     end
+    if (s_msix_valid && !s_msix_ready) hold_msix_refused.push_back(longint'(cycle));
 
     if (u_dut.u_tdi.if_rx_hold[HOLD_MSIX_FUNC]) begin
       if (hold_msix_hold_rise < 0) hold_msix_hold_rise = longint'(cycle);
@@ -362,7 +365,8 @@ function automatic string hold_msix_outcomes(input int command, input int patter
     string order;
     order = "";
     foreach (taken[i]) order = {order, $sformatf(" %0d", taken[i] - written)};
-    foreach (streams[i]) order = {order, i == 0 ? ", MWrs " : " ", hold_msix_protection(streams[i])};
+    foreach (streams[i])
+      order = {order, i == 0 ? ", MWrs " : " ", hold_msix_protection(streams[i])};
     check(hold_msix_fits(command, taken, streams, written, ended),
           $sformatf("%s: requests taken at%s fit no order of states (CMD write at 0, end at %0d)",
                     name, order, ended - written));
@@ -521,6 +525,13 @@ task automatic hold_msix_case(input int command, input int pattern, input bit re
   requests = hold_msix_taken.size();
   past_end = ended >= 0 && hold_msix_taken.size() != 0
       && hold_msix_taken[hold_msix_taken.size()-1] > ended;
+  if (hold_msix_refused.size() != 0) begin
+    string refused;
+    refused = "";
+    foreach (hold_msix_refused[i])
+      refused = {refused, $sformatf(" %0d", hold_msix_refused[i] - written)};
+    outcome = {outcome, ", s_msix_ready low at", refused};
+  end
   if (reads) begin
     int late;
     late = 0;
@@ -534,8 +545,9 @@ task automatic hold_msix_case(input int command, input int pattern, input bit re
   failed = hold_msix_model_failures() != failures_before || sv_failed != sv_before
       || u_dut.u_top_chk.failures != chk_before;
   $display("%s: taken at %0d, end at %0d%s, hold at%s, %s, %0d dropped free, stall %0d%s", name,
-           reached, end_at, busy > written ? $sformatf(" (last completion at %0d)", busy - written) :
-           "", holds, outcome, dropped, stall, failed ? ", FAILED" : "");
+           reached, end_at,
+           busy > written ? $sformatf(" (last completion at %0d)", busy - written) : "", holds,
+           outcome, dropped, stall, failed ? ", FAILED" : "");
 endtask
 
 // ----------------------------------------------------------------------------
