@@ -161,6 +161,9 @@ top-hold-sweep, top-hold-sweep-small           Host requests of a VF at each off
                                                LOCK, STOP and UNLOCK under completions at full rate, the
                                                stall of ``s_rx`` against the same requests without the
                                                command, and every outcome
+top-lock-cfg-busy, top-lock-cfg-busy-small     LOCK of a quiescent VF while other functions receive
+                                               configuration requests every 2 to 12 cycles, and with an
+                                               allowed CfgWr of the VF around its CMD write
 top-stream-frame, top-stream-frame-small       Stream writes whose frame is shorter or longer than their
                                                Length, then the next write of the sub-stream
 top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start
@@ -381,6 +384,25 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   are swept in the same way, and during LOCK a CfgRd of VF 3 offered one to
   four cycles ahead of the request keeps the configuration space busy
   around the decision.
+- top-lock-cfg-busy binds VF 2 to stream 0 with no traffic of its own, so
+  that it stays quiescent, while the host sends configuration requests to
+  other functions every 2 to 12 cycles with at most 16 awaiting their
+  completions. The requests are CfgRd0 of register 0 of VF 3, of the PF, of
+  both in turn, and a CfgWr of the DEVCTL reporting enables of VF 3 followed
+  by reads of DEVCTL and register 0. The large build also sends them in pairs
+  within one beat, the second in segment 1. LOCK of VF 2 must then end with
+  OK within 32 cycles of the cycle in which its CMD write is accepted, the
+  end being the first cycle with ``irq`` high. IF_STATUS must show
+  CONFIG_LOCKED and the eight snapshot words must match the values built
+  from the model's registers, both read while the requests go on. Every
+  request must get its completion with the model's data, and VF 2 is stopped
+  and bound again for the next period. A LOCK still running after 1,000
+  cycles fails its case, and the requests are stopped so that the run goes
+  on. VF 2 then gets a CfgWr of DEVCTL CERE taken 4 cycles before to 4 cycles
+  after the CMD write, under reads of VF 3 every 6 and every 9 cycles. The
+  write must be applied, and LOCK must end with OK within 32 cycles of the
+  later of the CMD write and the write's completion at ``m_tx``. A summary
+  line gives the end of each case.
 - top-stream-frame sends a stream MWr of Length 16 DW to VF 1 in RUN whose
   frame is 4, 8 or 20 bytes short or 4 or 8 bytes long, with the counter
   that the sub-stream expects next, followed at once or once the link is

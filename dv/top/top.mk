@@ -25,7 +25,7 @@ TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh 
                 $(TOP_DIR)/spk_tb_tests_status.svh \
                 $(TOP_DIR)/spk_tb_tests_corner.svh $(TOP_DIR)/spk_tb_tests_scrub.svh \
                 $(TOP_DIR)/spk_tb_tests_aer_write.svh $(TOP_DIR)/spk_tb_tests_hold.svh \
-                $(TOP_DIR)/spk_tb_tests_hold_sweep.svh
+                $(TOP_DIR)/spk_tb_tests_hold_sweep.svh $(TOP_DIR)/spk_tb_tests_lock_busy.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -286,6 +286,13 @@ TOP_CASES += \
 TOP_CASES += \
     top-hold-sweep:large:115:1320000 \
     top-hold-sweep-small:small:116:1420000
+
+# LOCK of VF 2, quiescent, while VF 3 and the PF receive configuration
+# requests every 2 to 12 cycles, up to 16 outstanding, and with an allowed
+# CfgWr of VF 2 at each offset from 4 cycles before to 4 after the CMD write.
+TOP_CASES += \
+    top-lock-cfg-busy:large:117:400000 \
+    top-lock-cfg-busy-small:small:118:400000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
