@@ -161,6 +161,10 @@ top-hold-sweep, top-hold-sweep-small           Host requests of a VF at each off
                                                LOCK, STOP and UNLOCK under completions at full rate, the
                                                stall of ``s_rx`` against the same requests without the
                                                command, and every outcome
+top-hold-steady, top-hold-steady-small         LOCK, STOP and UNLOCK of a VF that the host reads at a
+                                               steady rate near the round trip of a read, under
+                                               completions at full rate, the stall of ``s_rx`` against
+                                               the same reads without the command, and the command's end
 top-stream-frame, top-stream-frame-small       Stream writes whose frame is shorter or longer than their
                                                Length, then the next write of the sub-stream
 top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start
@@ -411,6 +415,31 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   latest end seen. The model checks the
   read's completion and the command's status, and a read taken after
   CMD_STATUS shows the end must see the new state.
+- top-hold-steady keeps the traffic of top-hold-stall, and the host reads
+  VF 2 at a steady rate. Each period it puts one CfgRd0 of register 0, two
+  of them back to back, or one of VF 3 with one of VF 2 right behind it at
+  the head of the link queue. The round trip of each pattern, from the first
+  read of VF 2 taken at ``s_rx`` to the last beat of the last completion of
+  VF 2 at ``m_tx``, is measured first in CONFIG_UNLOCKED and in RUN. The periods run from 4
+  cycles below the round trip of one read to 4 above that of two reads (32
+  to 45 cycles in the small build and 30 to 43 in the large one). In each
+  period the CMD write of LOCK, STOP, UNLOCK from CONFIG_LOCKED or UNLOCK
+  from ERROR entered by FAIL is placed with the reads, half a period after
+  them and 4 cycles before the next ones. In the large build the first read
+  after the write falls in each segment in turn. The stall is the number of
+  cycles with ``s_rx_valid`` high and ``s_rx_ready`` low from the CMD write to
+  the rise of ``irq`` at the command's end. It may exceed by at most 2 that
+  of the same reads over as many cycles at the same offset with no command,
+  in the state that the command leaves, and it is reported on the result
+  line top-hold-steady-stall. The command must end with OK within 2,000
+  cycles of the CMD write, after which the reads stop so that it can end
+  and the sweep go on. When the period exceeds the round trip by fewer than
+  4 cycles, VF 2 may never be quiescent for the 3 cycles and the decision
+  cycle that section 6.2 of the specification asks of a hold, and this check
+  is reported on the result line top-hold-steady-end-busy instead of
+  top-hold-steady-end. The model checks
+  the data and protection of every completion, the command's status and
+  IF_STATUS, and every read must be answered once.
 - top-perf-events also sends a CfgRd0 of the spare function during each LOCK
   and UNLOCK. LOCK reads are taken 0 to 6 cycles after the CMD write and 2
   cycles after the latest end seen. UNLOCK reads are taken at the CMD write,

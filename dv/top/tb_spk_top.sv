@@ -739,6 +739,7 @@ module tb;
   `include "spk_tb_tests_aer_write.svh"
   `include "spk_tb_tests_hold.svh"
   `include "spk_tb_tests_hold_sweep.svh"
+  `include "spk_tb_tests_hold_steady.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -768,6 +769,7 @@ module tb;
   localparam int GROUP_HOLD     = 18;
   localparam int GROUP_AER_WRITE = 19;
   localparam int GROUP_HOLD_SWEEP = 20;
+  localparam int GROUP_HOLD_STEADY = 21;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
@@ -779,6 +781,7 @@ module tb;
     if (aer_write_test(name)) return GROUP_AER_WRITE;
     if (hold_test(name)) return GROUP_HOLD;
     if (hold_sweep_test(name)) return GROUP_HOLD_SWEEP;
+    if (hold_steady_test(name)) return GROUP_HOLD_STEADY;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
           "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
@@ -943,6 +946,10 @@ module tb;
       GROUP_HOLD_SWEEP:
         fork
           run_test_hold_sweep(test_name);
+        join
+      GROUP_HOLD_STEADY:
+        fork
+          run_test_hold_steady(test_name);
         join
       // The other fence tests, and any name that no group takes
       default:

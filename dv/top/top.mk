@@ -25,7 +25,7 @@ TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh 
                 $(TOP_DIR)/spk_tb_tests_status.svh \
                 $(TOP_DIR)/spk_tb_tests_corner.svh $(TOP_DIR)/spk_tb_tests_scrub.svh \
                 $(TOP_DIR)/spk_tb_tests_aer_write.svh $(TOP_DIR)/spk_tb_tests_hold.svh \
-                $(TOP_DIR)/spk_tb_tests_hold_sweep.svh
+                $(TOP_DIR)/spk_tb_tests_hold_sweep.svh $(TOP_DIR)/spk_tb_tests_hold_steady.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -286,6 +286,16 @@ TOP_CASES += \
 TOP_CASES += \
     top-hold-sweep:large:115:1320000 \
     top-hold-sweep-small:small:116:1420000
+
+# LOCK, STOP and UNLOCK of VF 2 while the host reads VF 2 at a steady rate,
+# one read, two reads or a read of VF 3 and one of VF 2 each period, under
+# completions of function 1 in every cycle. Each command's stall of s_rx is
+# held to 2 cycles above the same reads without a command, and it must end
+# within 2,000 cycles. A command that does not costs about 4,500 cycles
+# before the sweep goes on.
+TOP_CASES += \
+    top-hold-steady:large:117:1000000 \
+    top-hold-steady-small:small:118:1000000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
