@@ -747,6 +747,7 @@ module tb;
   `include "spk_tb_tests_hold_sweep.svh"
   `include "spk_tb_tests_hold_msix.svh"
   `include "spk_tb_tests_lock_busy.svh"
+  `include "spk_tb_tests_hold_steady.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -778,6 +779,7 @@ module tb;
   localparam int GROUP_HOLD_SWEEP = 20;
   localparam int GROUP_HOLD_MSIX = 21;
   localparam int GROUP_LOCK_BUSY = 22;
+  localparam int GROUP_HOLD_STEADY = 23;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
@@ -791,6 +793,7 @@ module tb;
     if (hold_sweep_test(name)) return GROUP_HOLD_SWEEP;
     if (hold_msix_test(name)) return GROUP_HOLD_MSIX;
     if (lock_busy_test(name)) return GROUP_LOCK_BUSY;
+    if (hold_steady_test(name)) return GROUP_HOLD_STEADY;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
           "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
@@ -963,6 +966,10 @@ module tb;
       GROUP_LOCK_BUSY:
         fork
           run_test_lock_busy(test_name);
+        join
+      GROUP_HOLD_STEADY:
+        fork
+          run_test_hold_steady(test_name);
         join
       // The other fence tests, and any name that no group takes
       default:
