@@ -389,10 +389,11 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   other functions every 2 to 12 cycles with at most 16 awaiting their
   completions. The requests are CfgRd0 of register 0 of VF 3, of the PF, of
   both in turn, and a CfgWr of the DEVCTL reporting enables of VF 3 followed
-  by reads of DEVCTL and register 0. The large build also sends them in pairs
-  within one beat, the second in segment 1. LOCK of VF 2 must then end with
-  OK within 32 cycles of the cycle in which its CMD write is accepted, the
-  end being the first cycle with ``irq`` high. IF_STATUS must show
+  by reads of DEVCTL and register 0. The large build also sends pairs in one
+  beat, a CfgRd0 of VF 3 in segment 0 and a CfgRd0 of the PF or a CfgWr of
+  VF 3 in segment 1. LOCK of VF 2 must then end with OK within 32 cycles of
+  the cycle in which its CMD write is accepted, the end being the first
+  cycle with ``irq`` high. IF_STATUS must show
   CONFIG_LOCKED and the eight snapshot words must match the values built
   from the model's registers, both read while the requests go on. Every
   request must get its completion with the model's data, and VF 2 is stopped
@@ -401,8 +402,8 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   on. VF 2 then gets a CfgWr of DEVCTL CERE taken 4 cycles before to 4 cycles
   after the CMD write, under reads of VF 3 every 6 and every 9 cycles. The
   write must be applied, and LOCK must end with OK within 32 cycles of the
-  later of the CMD write and the write's completion at ``m_tx``. A summary
-  line gives the end of each case.
+  CMD write or, for a write that it waits for, of the write's completion at
+  ``m_tx``. A summary line gives the end of each case.
 - top-stream-frame sends a stream MWr of Length 16 DW to VF 1 in RUN whose
   frame is 4, 8 or 20 bytes short or 4 or 8 bytes long, with the counter
   that the sub-stream expects next, followed at once or once the link is

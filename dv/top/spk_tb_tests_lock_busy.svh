@@ -115,6 +115,7 @@ end
 // command's end is the first cycle with irq high after it, which is the
 // first cycle in which CMD_STATUS reads busy low.
 bit lock_busy_watch = 0;
+bit lock_busy_own_open = 0;
 longint lock_busy_apb_at = -1;
 longint lock_busy_cmd_at = -1;
 longint lock_busy_end_at = -1;
@@ -152,7 +153,7 @@ always @(posedge clk) begin
     for (int seg = 0; seg < SEG_N; seg++)
       if (s_rx_sop[seg] && lock_busy_cfg_header(s_rx_data[256*seg+:8])) begin
         if (seg == 1 && lock_busy_on) lock_busy_segment1++;
-        if (lock_busy_watch && lock_busy_own_taken < 0 && s_rx_data[256*seg+:8] == 8'h44
+        if (lock_busy_own_open && lock_busy_own_taken < 0 && s_rx_data[256*seg+:8] == 8'h44
             && s_rx_data[256*seg+72+:8] == 8'(LOCK_BUSY_FUNC)) begin
           lock_busy_own_taken = longint'(cycle);
           lock_busy_own_segment = seg;
@@ -170,7 +171,7 @@ always @(posedge clk) begin
         completer = m_tx_data[256*seg+base+40+:8];
         if (fmt_type == 8'h0A || fmt_type == 8'h4A) begin
           if (completer != 8'(LOCK_BUSY_FUNC)) lock_busy_done++;
-          else if (lock_busy_watch && lock_busy_own_cpl < 0)
+          else if (lock_busy_own_open && lock_busy_own_cpl < 0)
             lock_busy_own_cpl = longint'(cycle);
         end
       end
@@ -264,6 +265,7 @@ task automatic lock_busy_case(input int pattern, input int period, input bit own
   lock_busy_own_cpl = -1;
   lock_busy_disagree = 0;
   lock_busy_watch = 1;
+  lock_busy_own_open = own;
   cmd_op = -1;
   @(negedge clk);
   call_at = longint'(cycle) + (own ? LOCK_BUSY_LEAD : 0);
@@ -306,6 +308,7 @@ task automatic lock_busy_case(input int pattern, input int period, input bit own
                        longint'(cycle) - stop_at));
     lock_busy_abort = 1;
     lock_busy_watch = 0;
+    lock_busy_own_open = 0;
     return;
   end
   wait (lock_busy_end_at >= 0);
@@ -349,6 +352,8 @@ task automatic lock_busy_case(input int pattern, input int period, input bit own
   segment1 = lock_busy_segment1;
   lock_busy_drain(name);
   if (own) begin
+    sweep_wait_owed(LOCK_BUSY_FUNC);
+    lock_busy_own_open = 0;
     check(lock_busy_own_cpl >= 0, $sformatf("%s: the write of VF 2 got no completion", name));
     host($sformatf("cfg_rd %0d %0d", LOCK_BUSY_FUNC, 'h48));
     sweep_wait_owed(LOCK_BUSY_FUNC);

@@ -290,9 +290,12 @@ TOP_CASES += \
 # LOCK of VF 2, quiescent, while VF 3 and the PF receive configuration
 # requests every 2 to 12 cycles, up to 16 outstanding, and with an allowed
 # CfgWr of VF 2 at each offset from 4 cycles before to 4 after the CMD write.
+# A passing run takes 26,000 cycles in the large build and 22,000 in the
+# small one. A LOCK that does not end is given up after 1,000 cycles, and
+# the case goes on once the requests have stopped.
 TOP_CASES += \
-    top-lock-cfg-busy:large:117:400000 \
-    top-lock-cfg-busy-small:small:118:400000
+    top-lock-cfg-busy:large:117:105000 \
+    top-lock-cfg-busy-small:small:118:90000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
