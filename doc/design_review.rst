@@ -1037,8 +1037,9 @@ new rule.
 
 The hold of section 12 row 1 was checked against the stall target of the
 requirements, summed over one command, with steady host requests of the
-function and configuration traffic of other functions. Both rows changed the
-microarchitecture, and specification sections 6.2 and 6.4 give the new rules.
+function and configuration traffic of other functions. Rows 1, 2 and 4
+changed the microarchitecture, and specification sections 6.2, 6.4, 9.4 and
+10.3 give the new rules.
 
 .. list-table::
    :header-rows: 1
@@ -1056,7 +1057,8 @@ microarchitecture, and specification sections 6.2 and 6.4 give the new rules.
        busy in the decision cycle and the attempt failed while the second
        read was held. Each failed attempt cost a refused cycle, and LOCK cost
        3 in all. With the pairs every 40 cycles every attempt failed, and LOCK
-       had not ended after 4,000 cycles with 40 refused cycles.
+       had not ended after 4,000 cycles with 40 refused cycles (row 4 gives
+       the rest of this case).
      - high
      - The hold rises only when the decision in its first cycle will be
        made. The cycle before it must have no request of the function in the
@@ -1096,3 +1098,23 @@ microarchitecture, and specification sections 6.2 and 6.4 give the new rules.
      - The hold and the decision also wait while a register reset of any
        function is requested of the configuration space or pending in it.
      - ``make formal-locked-field``
+   * - 4
+     - With row 1's rule, one CfgRd0 of the VF kept it busy from the router's
+       first stage to the last beat of its completion at ``m_tx``, 34 to 37
+       cycles under full completion traffic, and a pair 39 to 42 cycles. Reads
+       of the VF at a shorter period, such as the pairs every 40 cycles of
+       row 1 in the large build or every 41 in the small one, left it no 4
+       quiescent cycles in a row, so LOCK, STOP and UNLOCK never decided and
+       had not ended after 2,000 cycles. Counting the completion of a
+       configuration request in the transmit queues was needed only because
+       a completion that met a change of its function's binding left as CA.
+     - high
+     - Configuration reads never make a function busy and are never held,
+       and completions of configuration requests are not counted in the
+       transmit queues, because neither depends on the interface state. A
+       completion of a configuration request whose recorded binding no longer
+       matches leaves clear with its data instead of as CA. A configuration
+       write still counts until its completion is queued.
+     - ``make test-top-hold-steady`` and ``make test-top-cfg-bind`` in both
+       builds, ``make test-tx_stream``, ``make test-rx_router``,
+       ``make test-cfg_tdi``, ``make formal-locked-field``

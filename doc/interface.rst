@@ -1001,17 +1001,28 @@ whose binding no longer matches is discarded there.
 
 A function is quiescent when all of the conditions below hold.
 
-- It has no TLP in the transmit queues or the transmit pipeline.
+- It has no TLP in the transmit queues or the transmit pipeline other than
+  completions of configuration requests.
 - It has no read tag outstanding or orphaned.
-- It has no received request in the router, the receive pipeline, the
-  receive buffers or the configuration space. A request counts from the
-  cycle after the router's first stage takes it, and a configuration
-  request until its completion is queued.
+- It has no received request other than a configuration read in the router,
+  the receive pipeline, the receive buffers or the configuration space. A
+  request counts from the cycle after the router's first stage takes it, and
+  a configuration write until its completion is queued.
 - It has no unfinished transaction on either AXI port.
 - The MSI-X unit holds no table access, table completion, interrupt message
   or pending bit that can be sent (section 13.2) of it that has not yet
   entered the transmit queues. A pending bit of a masked vector does not
   count.
+
+Configuration reads and the completions of configuration requests never
+make a function busy. What a configuration read returns and where its
+completion goes do not depend on the interface state (section 8.3), and a
+completion of a configuration request keeps its data when the binding of
+its function changes while it is queued (section 9.4). The host can
+therefore read the configuration space of a function at any rate while a
+command waits for that function. A configuration write still counts until
+it has been applied and its completion is queued, because it must be
+filtered and applied under one state.
 
 LOCK, STOP and UNLOCK wait for quiescence. BIND and STREAM_OFF require it of
 the functions they bind or unbind and fail otherwise. While a function waits,
@@ -1021,9 +1032,11 @@ bit 13.
 
 LOCK, STOP and UNLOCK decide in one cycle that their function is quiescent,
 and the new state takes effect for received requests two cycles later. The
-router holds every request of the function before the write filter in the
+router holds every request of the function other than a configuration read
+before the write filter in the
 decision cycle and the cycle after it, so a held request is decided under
-the state that the command leaves. Completions are not held. The hold
+the state that the command leaves. Configuration reads and completions are
+not held. The hold
 starts in the decision cycle, and only when the decision will be made in
 it: the function has been quiescent with both blocks up for 3 cycles, for
 STOP and UNLOCK with its scrub done, and in the cycle before the hold no
@@ -1156,7 +1169,8 @@ LOCK f
    OK even if f has entered ERROR in between. With the transmit side taking
    every beat and no reset running, LOCK of a function that stays quiescent
    ends within 32 cycles of the cycle in which its CMD write is accepted,
-   whatever configuration requests the other functions receive.
+   whatever configuration requests the other functions receive and however
+   often the host reads the configuration space of f.
 
 START f
    f must be in CONFIG_LOCKED (else BAD_STATE). f moves to RUN at once.
@@ -1189,7 +1203,9 @@ STREAM_OFF s
    bound to s in CONFIG_UNLOCKED must be quiescent (else BAD_STATE). The
    bindings of the functions bound to s end at once. The functions in ERROR
    keep ERROR and their fences. Their queued completions leave clear as CA
-   completions without data, and their queued requests are discarded. s is
+   completions without data, except completions of configuration requests,
+   which leave clear with their data (section 9.4), and their queued
+   requests are discarded. s is
    cleared (inactive, not failed, key set 0), and its 12 keys are zeroized,
    which also resets their counters. The command ends as the zeroization
    starts, after any zeroization already running. STATUS bit 0 shows the
@@ -1347,8 +1363,9 @@ a PF reset or a VF Enable clear takes effect, every VF in CONFIG_LOCKED or RUN
 goes to ERROR with cause 5 in the same cycle. In that cycle the stream
 assignment of every VF ends, as on ``link_reset``, because a VF that is reset
 must not keep a stream. The VFs in ERROR keep ERROR and their fences, their
-queued completions leave clear as CA completions without data, and their
-queued requests are discarded. They return to CONFIG_UNLOCKED through UNLOCK.
+queued completions leave clear as CA completions without data (completions
+of configuration requests with their data, section 9.4), and their queued
+requests are discarded. They return to CONFIG_UNLOCKED through UNLOCK.
 ``link_reset`` is covered in section 11.2.
 
 8 Receive disposition
@@ -1689,7 +1706,10 @@ Every TLP of a bound function leaves on its stream with the sub-stream of its
 type and the key set and counter that it took when it was first offered to
 the GCM (section 3.4), and the tag is appended. A TLP of an unbound function leaves clear. The binding recorded
 with each queued TLP is compared with the function's binding before counter
-assignment, and a TLP that no longer matches is discarded. A key-set switch
+assignment. A request that no longer matches is discarded, and a completion
+that no longer matches leaves clear as a CA completion without data, except
+a completion of a configuration request, which leaves clear with its data.
+A key-set switch
 takes effect at the next TLP of the stream with no lost cycle.
 
 A request of a fenced function (ERROR or function-level reset) is discarded
@@ -1790,6 +1810,16 @@ An MMIO read and a posted write to the same accelerator address
    A read that arrives after the write is issued after the write's B response
    and returns the written data. A read that arrives before the write may
    return either value.
+
+A configuration read and LOCK, STOP or UNLOCK of its function
+   The read is never held and returns the register's value when the
+   configuration space serves it. Its completion leaves under the binding
+   recorded when it was queued, or clear when that binding has changed by
+   the time the completion is offered for transmission (section 9.4). When
+   the command's change of binding falls between the read's last beat at
+   ``s_rx`` and its completion's first beat at ``m_tx``, whether the
+   completion leaves clear or on the stream is free. Either way it carries
+   its data and Successful Completion status.
 
 A configuration write and LOCK, STOP or UNLOCK of its function
    A write that the router takes before it holds the function's requests
@@ -2130,12 +2160,6 @@ payload DWs.
   completion moves the later completion starts to segment 1, and
   ``s_rx_ready`` is then low for one cycle with a beat offered, 3 cycles
   after the read's header.
-
-Two ends in one beat were first taken in two cycles, one end record per GCM
-beat. Mixed traffic of completions, posted writes and reads of 4 to 256
-bytes at full rate then had about one beat in ten refused within the
-credits, most of them where a completion without data, a read request or a
-short write in the clear followed the end of another TLP in the same beat.
 
 The DMA unit counts the completions that have claimed rows and wait for their
 verdicts, and a completion that fits its tag must never find that count full.
