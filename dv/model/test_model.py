@@ -1478,6 +1478,12 @@ def locked_with(owe):
     return env, owed
 
 
+def owe_memory_read(env):
+    ident, _ = env.submit(env.mem_read(0, 0x100, 8, poison=True))
+    env.rx_done(ident, 5)
+    return env.sent[ident]["disp"].completion
+
+
 def owe_config_read(env):
     ident, _ = env.submit(env.cfg_read(0, 0))
     env.rx_done(ident, 5)
@@ -1486,21 +1492,22 @@ def owe_config_read(env):
 
 @case
 def quiescence_of_transmit_and_msix():
-    # a completion of a read taken before LOCK leaves by the cycle of its end
-    env, cpl = locked_with(owe_config_read)
+    # the UR of a memory read taken before LOCK leaves by the cycle of its end
+    env, cpl = locked_with(owe_memory_read)
     env.tx_tlp(tlps.pack(cpl), 48)
     env.now = 60
     assert not env.idle() and env.failed == 0
 
     # one cycle later it was still queued at the end
-    env, cpl = locked_with(owe_config_read)
+    env, cpl = locked_with(owe_memory_read)
     env.now = 51
     quiet(lambda: env.tx_tlp(tlps.pack(cpl), 48))
     assert env.failed == 1 and not env.pending
 
     # a read whose last beat was not yet taken is not owed
-    env, cpl = locked_with(lambda env: env.sent[env.submit(env.cfg_read(0, 0))[0]]["disp"]
-                           .completion)
+    env, cpl = locked_with(lambda env: env.sent[env.submit(env.mem_read(0, 0x100, 8,
+                                                                        poison=True))[0]]
+                           ["disp"].completion)
     env.now = 51
     env.tx_tlp(tlps.pack(cpl), 48)
     assert env.failed == 0
@@ -1635,18 +1642,29 @@ def held_request_changed_since_is_an_error():
 
 
 @case
-def config_read_held_by_lock():
-    # Held, the read sees the locked state and leaves on the stream
+def config_read_never_held():
+    # A read of the security capability while LOCK waits races nothing. Served
+    # after the end it shows the locked state, and it leaves on the stream or
+    # clear, but it does not end the command in the model.
     env, bridge = racing_pf()
     bridge._cmd(["2", "0", "0", "0"])
     ident, _ = env.submit(env.cfg_read(0, 0x94))
     disp = env.sent[ident]["disp"]
-    held = env.sent[ident]["race"]["held"]
-    assert int.from_bytes(bytes(disp.completion.data), "little") == 0
-    assert int.from_bytes(bytes(held.completion.data), "little") == 1 | 1 << 2 | 1 << 8
-    env.tx_tlp(leaving(env, held.completion, 1), 30)
-    assert env.failed == 0 and env.ep.state[0] == 1 and not env.pending
-    assert bridge._cmd_done(["0"]) == "0" and env.failed == 0
+    assert "race" not in env.sent[ident]
+    entry = env.pending[disp.tlp.tag]
+    values = [int.from_bytes(bytes(c["expect"].data), "little") for c in entry["candidates"]]
+    assert values == [0, 1 | 1 << 2 | 1 << 8]
+    env.tx_tlp(leaving(env, entry["candidates"][1]["expect"]), 30)
+    assert env.failed == 0 and env.ep.wait_cmd is not None and 0 in env.waiting
+    assert bridge._cmd_done(["0"]) == "0" and env.failed == 0 and env.ep.state[0] == 1
+
+    # as decided, on the stream that LOCK brings
+    env, bridge = racing_pf()
+    bridge._cmd(["2", "0", "0", "0"])
+    ident, _ = env.submit(env.cfg_read(0, 0x94))
+    env.tx_tlp(leaving(env, env.sent[ident]["disp"].completion, 1), 30)
+    assert env.failed == 0 and env.ep.wait_cmd is not None
+    assert bridge._cmd_done(["0"]) == "0" and env.failed == 0 and not env.pending
 
 
 @case
@@ -1794,6 +1812,89 @@ def status_shows_a_held_write():
             assert env.ep.state[0] == 0 and not env.ep.fence[0] and not env.ep.bound[0]
             assert env.ep.cfg.funcs[0].command == 2
             assert env.pending[disp.tlp.tag]["stream"] is None
+
+
+@case
+def config_completions_are_not_owed():
+    # A read taken before LOCK may still be queued at its end, and it then
+    # leaves clear or on the stream that LOCK brought, with its data
+    for stream in (None, 1):
+        env, cpl = locked_with(owe_config_read)
+        env.now = 51
+        env.tx_tlp(leaving(env, cpl, stream), 52)
+        assert env.failed == 0 and not env.pending and not env.idle()
+        assert env.quiesce_counts == [1, 0]
+
+
+def failed_pf_on_stream():
+    env, bridge = running_pf()
+    assert bridge._cmd(["6", "0", "0", "0"]) == "0" and env.ep.state[0] == 3
+    return env, bridge
+
+
+@case
+def config_completion_keeps_its_data():
+    # STREAM_OFF ends the binding of the PF in ERROR while the completion of
+    # its read is queued: it leaves clear or on the stream, never as CA
+    for stream in (None, 1):
+        env, bridge = running_pf()
+        ident, _ = env.submit(env.cfg_read(0, 0))
+        env.rx_done(ident, 5)
+        cpl = env.sent[ident]["disp"].completion
+        assert bridge._cmd(["6", "0", "0", "0"]) == "0"
+        assert env.pending[cpl.tag]["may_abort"]
+        env.now = 10
+        assert bridge._cmd(["9", "0", "1", "0"]) == "0" and not env.ep.bound[0]
+        bridge._cmd_done([])
+        env.tx_tlp(leaving(env, cpl, stream), 20)
+        assert env.failed == 0 and not env.pending
+
+    env, bridge = failed_pf_on_stream()
+    ident, _ = env.submit(env.cfg_read(0, 0))
+    cpl = env.sent[ident]["disp"].completion
+    bridge._cmd(["9", "0", "1", "0"])
+    abort = tlps.completion(cpl.completer_id, cpl.requester_id, cpl.tag, tlps.CPL_CA, 4, 0)
+    quiet(lambda: env.tx_tlp(leaving(env, abort), 20))
+    assert env.failed >= 1
+
+    # with no change of binding only the binding as now will do
+    env, bridge = running_pf()
+    ident, _ = env.submit(env.cfg_read(0, 0))
+    quiet(lambda: env.tx_tlp(leaving(env, env.sent[ident]["disp"].completion), 20))
+    assert env.failed == 1
+
+    # a read taken after STREAM_OFF has ended leaves clear
+    env, bridge = failed_pf_on_stream()
+    bridge._cmd(["9", "0", "1", "0"])
+    bridge._cmd_done([])
+    ident, _ = env.submit(env.cfg_read(0, 0))
+    cpl = env.sent[ident]["disp"].completion
+    quiet(lambda: env.tx_tlp(leaving(env, cpl, 1), 20))
+    assert env.failed == 1
+
+
+@case
+def config_read_shows_a_held_write():
+    # A locked-field write meets UNLOCK of the PF in ERROR. Its clear
+    # completion fits both decisions, so DEVCTL read afterwards settles it.
+    for held in (True, False):
+        env, bridge = failed_pf_on_stream()
+        disp = racing_write(env, bridge, 0x48, 0x3, 0x2810, op="5")
+        assert disp.reason == "error" and devctl(env) == 0x2910
+        env.now = 30
+        assert bridge._cmd_done(["0"]) == "0" and env.ep.state[0] == 0
+        env.tx_tlp(leaving(env, disp.completion), 32)
+        record = env.sent[disp.ident]["race"]
+        assert env.failed == 0 and record["phase"] is None
+        ident, _ = env.submit(env.cfg_read(0, 0x48))
+        entry = env.pending[env.sent[ident]["disp"].tlp.tag]
+        values = [int.from_bytes(bytes(c["expect"].data), "little") & 0x7FFF
+                  for c in entry["candidates"]]
+        assert values == [0x2910, 0x2810]
+        env.tx_tlp(leaving(env, entry["candidates"][int(held)]["expect"]), 40)
+        assert env.failed == 0 and not env.pending
+        assert record["phase"] == ("held" if held else "waiting")
+        assert devctl(env) == (0x2810 if held else 0x2910)
 
 
 @case

@@ -79,10 +79,11 @@ top_run = SPK_MODEL_PATH=$(TOP_MODEL) $(TOP_BUILD)/$(2)/Vtb +test=$(1) +seed=$(3
 # ----------------------------------------------------------------------------
 # Model self-test
 # ----------------------------------------------------------------------------
-.PHONY: test-top-model
+.PHONY: test-top-model test-model
 test-top-model:
 	$(PYTHON) dv/model/test_model.py
 TOP_TESTS += test-top-model
+test-model: test-top-model
 
 # ----------------------------------------------------------------------------
 # Top-level tests in Verilator

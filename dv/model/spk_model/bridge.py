@@ -152,6 +152,11 @@ def _cmd(args):
     _zeroized()
     before = list(env.ep.state)
     old_set = env.ep.tx_set[s] if s < env.p.stream_n else 0
+    # STREAM_OFF ends the bindings in the design a few cycles after the model
+    env.binding_flux = {}
+    if op == 9 and s < env.p.stream_n:
+        env.binding_flux = {g: s for g in range(env.p.func_n)
+                            if env.ep.bound[g] and env.ep.stream_of[g] == s}
     status = env.ep.command(op, f, s, k, defer=True)
     env.cmd_status = status
     if env.ep.wait_cmd is not None:

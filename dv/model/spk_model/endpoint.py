@@ -47,6 +47,7 @@ class Endpoint:
         self.state = [UNLOCKED] * n
         self.assigned = [False] * n
         self.bound = [False] * n
+        self.binding_epoch = [0] * n
         self.stream_of = [0] * n
         self.flr_pending = [False] * n
         self.fence = [False] * n
@@ -115,6 +116,13 @@ class Endpoint:
     def protection(self, f):
         """Stream of a function's transmitted TLPs, or None for clear."""
         return self.stream_of[f] if self.bound[f] else None
+
+    def set_bound(self, f, bound):
+        """Binding of f taking effect, counted in binding_epoch[f] when it
+        changes, so that queued completions can tell that it moved."""
+        if self.bound[f] != bound:
+            self.binding_epoch[f] += 1
+        self.bound[f] = bound
 
     # ------------------------------------------------------------------------
     # Error logging and messages
@@ -293,13 +301,13 @@ class Endpoint:
         ERROR keep ERROR and their fences."""
         for g in range(1, self.p.func_n):
             self.assigned[g] = False
-            self.bound[g] = False
+            self.set_bound(g, False)
 
     def teardown(self, s):
         for f in range(self.p.func_n):
             if self.assigned[f] and self.stream_of[f] == s:
                 self.assigned[f] = False
-                self.bound[f] = False
+                self.set_bound(f, False)
         # TLPs sealed before the teardown still leave with the old keys and the
         # old mode, so integrity[s] is kept until the next STREAM_ON
         for (direction, t, sub, ks), (key, _) in self.keys.items():
@@ -396,6 +404,14 @@ class Endpoint:
             return ST_OK
         return self.finish_wait()
 
+    def protection_after_wait(self, f):
+        """Protection of f once its waiting LOCK, STOP or UNLOCK has ended."""
+        if self.wait_cmd is None or self.wait_cmd[1] != f:
+            return self.protection(f)
+        if self.wait_cmd[0] == OP_LOCK:
+            return self.stream_of[f] if self.assigned[f] else None
+        return None
+
     def finish_wait(self):
         """The waiting command has ended. ERROR or a function-level reset during
         its wait ends it with BAD_STATE and changes nothing more."""
@@ -407,7 +423,7 @@ class Endpoint:
             if self.state[f] != UNLOCKED or self.fence[f] or not self.assigned[f]:
                 return ST_BAD_STATE
             self.state[f] = LOCKED
-            self.bound[f] = True
+            self.set_bound(f, True)
             self.lockgen[f] += 1
             return ST_OK
         if before != ERROR and (self.state[f] == ERROR or self.flr_pending[f]):
@@ -420,7 +436,7 @@ class Endpoint:
         self.flr_pending[f] = False
         self.fence[f] = False
         self.assigned[f] = False
-        self.bound[f] = False
+        self.set_bound(f, False)
         self.reset_registers(f)
 
     def reset_registers(self, f):
@@ -438,7 +454,7 @@ class Endpoint:
     def unbind_unlock(self, f):
         self.state[f] = UNLOCKED
         self.assigned[f] = False
-        self.bound[f] = False
+        self.set_bound(f, False)
         self.fence[f] = False
         self.cause[f] = 0
 

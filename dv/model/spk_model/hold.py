@@ -184,6 +184,9 @@ class Race:
         kind = None if getattr(disp, "raw_header", None) is not None else tlps.kind(tlp)
         if kind is not None and kind not in MEMORY_REQUESTS + CONFIG_REQUESTS:
             return False
+        # A configuration read is never held (section 6.2)
+        if kind == "cfgrd":
+            return False
         # A stream TLP that its checks drop has no routing outcome to hold, and
         # a configuration request skips the checks
         if disp.prefix is not None and kind not in CONFIG_REQUESTS and (
@@ -333,14 +336,14 @@ class Race:
 
     def completion(self, record, fits):
         """A completion of a racing request, judged by fits(expected TLP, mask,
-        stream) for each decision."""
+        protections) for each decision."""
         entry = record["entry"]
         arrival = (entry is not None and entry["kind"] == "single"
-                   and fits(entry["expect"], entry["mask"], entry["stream"]))
+                   and fits(entry["expect"], entry["mask"], self.env.completion_streams(entry)))
         held = record["held"]
         held_fits = held.completion is not None and fits(held.completion,
                                                          getattr(held, "mask", 0xFFFFFFFF),
-                                                         held.completion_stream)
+                                                         {held.completion_stream})
         if arrival and not held_fits:
             self.settle(record, WAITING)
         elif held_fits and not arrival:
@@ -353,3 +356,74 @@ class Race:
         if record["phase"] is not None:
             return
         self.settle(record, HELD if taken else WAITING)
+
+    # ------------------------------------------------------------------------
+    # Configuration reads behind the requests that met the command
+    # ------------------------------------------------------------------------
+    def read_candidates(self, data, disp):
+        """Completions that a configuration read of the function may get. The
+        first is the read as decided. A read is never held, but it queues
+        behind a held request and is then served after it, so each way in
+        which the undecided requests may have been held gives one more, and a
+        read that arrives while the command waits may be served after its end."""
+        env = self.env
+        pending = self.unresolved()
+        waiting = tuple(g for g in env.waiting if g != self.func)
+        candidates = [{"first": None, "expect": disp.completion,
+                       "mask": getattr(disp, "mask", 0xFFFFFFFF)}]
+        for index in range(len(pending) + 1):
+            if index == len(pending) and not self.open():
+                break
+            world = copy.deepcopy(env.ep)
+            try:
+                for record in reversed(pending[index:]):
+                    undo(world, record["before"], record["after"])
+            except Conflict:
+                continue
+            world.finish_wait()
+            for record in pending[index:]:
+                world.receive(record["data"], waiting, replay=record["arrival"])
+            for f, offset, be, value, bus in self.followers:
+                world.config_write(f, offset, be, value, bus)
+            seen = world.receive(data, waiting)
+            if seen.completion is None:
+                continue
+            first = pending[index] if index < len(pending) else None
+            candidates.append({"first": first, "expect": seen.completion,
+                               "mask": getattr(seen, "mask", 0xFFFFFFFF),
+                               "state": None if first is None else digest(world)})
+        return candidates
+
+    def read_seen(self, entry, fitting):
+        """The completion of a read with candidates fits those listed. Requests
+        ahead of the read were held from the first of a fitting candidate, or
+        none was when only candidates without a held request fit."""
+        if not fitting:
+            return
+        candidates = entry["candidates"]
+        if all(c["first"] is None for c in fitting):
+            if any(c["first"] is not None for c in candidates):
+                ahead = [c["first"] for c in candidates
+                         if c["first"] is not None and c["first"]["phase"] is None]
+                if ahead:
+                    self.settle(ahead[-1], WAITING)
+            return
+        if any(c["first"] is None for c in fitting):
+            return
+        if not all(same(c["state"], fitting[0]["state"]) for c in fitting):
+            return
+        first = min((c["first"] for c in fitting), key=self.records.index)
+        if first["phase"] is not None:
+            return
+        index = self.records.index(first)
+        earlier = [r for r in self.records[:index] if r["phase"] is None]
+        if earlier:
+            self.settle(earlier[-1], WAITING)
+        self.settle(first, HELD)
+        self.env.note("a configuration read of function %d shows request %d held"
+                      % (self.func, first["ident"]))
+
+
+def digest(world):
+    """What a later request of any function may see of an endpoint."""
+    return (world.state, world.cause, world.fence, world.bound, world.flr_pending, world.cfg)

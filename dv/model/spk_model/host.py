@@ -90,6 +90,7 @@ class Environment:
         self.races = []
         self.race = None
         self.cmd_status = 0
+        self.binding_flux = {}
 
     # ------------------------------------------------------------------------
     # Checking
@@ -348,6 +349,8 @@ class Environment:
             race.offer(ident, data, disp, snapshot, tuple(waiting) + tuple(self.waiting))
         for earlier in self.races:
             earlier.follow(disp)
+        if disp.action == "cfg" and tlps.kind(tlp) == "cfgrd":
+            self.config_read_race(data, disp)
         if disp.credits is not None:
             credits = disp.credits
         else:
@@ -373,11 +376,42 @@ class Environment:
                                         "ident": ident, "tag": tlp.tag, "index": index,
                                         "after_writes": self.posted_delivered})
         elif disp.completion is not None:
-            self.pending[tlp.tag] = {"kind": "single", "disp": disp, "expect": disp.completion,
-                                     "mask": getattr(disp, "mask", 0xFFFFFFFF),
-                                     "stream": disp.completion_stream}
+            entry = {"kind": "single", "disp": disp, "expect": disp.completion,
+                     "mask": getattr(disp, "mask", 0xFFFFFFFF), "stream": disp.completion_stream}
+            if config_request(disp) and disp.func is not None and disp.func < self.p.func_n:
+                self.config_binding(entry, disp.func)
+            self.pending[tlp.tag] = entry
         elif disp.action == "cpl":
             self.completion_arrived(disp)
+
+    def config_binding(self, entry, f):
+        """Binding of f as a configuration completion is queued, and the
+        protections that a change in flight may still give it."""
+        entry["epoch"] = self.ep.binding_epoch[f]
+        flux = set()
+        if f in self.binding_flux:
+            flux |= {self.binding_flux[f], None}
+        if f in self.waiting or (self.ep.wait_cmd is not None and self.ep.wait_cmd[1] == f):
+            flux.add(None)
+            if tlps.kind(entry["disp"].tlp) == "cfgrd":
+                flux.add(self.ep.protection_after_wait(f))
+        entry["flux"] = flux
+
+    def completion_streams(self, entry):
+        """Protections that the completion of a pending entry may leave with.
+        A configuration completion leaves under the binding recorded when it was
+        queued, or clear once that binding has changed. A read is never held, so
+        it may also be served after a change that the model takes later."""
+        streams = {entry["stream"]}
+        if "epoch" not in entry:
+            return streams
+        f = entry["disp"].func
+        streams |= entry["flux"]
+        if self.ep.binding_epoch[f] != entry["epoch"]:
+            streams.add(None)
+            if tlps.kind(entry["disp"].tlp) == "cfgrd":
+                streams.add(self.ep.protection(f))
+        return streams
 
     def frame_malformed(self, data):
         """A TLP whose Length disagrees with its frame is dropped by the parser
@@ -503,10 +537,28 @@ class Environment:
         self.race = hold.Race(self, op, f)
         self.races = [race for race in self.races if race.unresolved()] + [self.race]
 
+    def config_read_race(self, data, disp):
+        """A configuration read of a function whose last command still waits,
+        or whose requests that met it are undecided. The read is never held but
+        queues behind a held request, so its data may show which were held."""
+        races = [race for race in self.races if race.func == disp.func]
+        entry = self.pending.get(disp.tlp.tag)
+        if not races or entry is None or entry.get("disp") is not disp:
+            return
+        race = races[-1]
+        if not race.open() and not race.unresolved():
+            return
+        candidates = race.read_candidates(data, disp)
+        if any(not self.completion_fits(c["expect"], disp.completion, disp.mask)
+               for c in candidates[1:]):
+            entry["candidates"] = candidates
+            entry["race_read"] = race
+
     def command_done(self, status=None):
         """CMD_STATUS busy has fallen, with status when the testbench gives it.
         A waiting command takes effect. Returns the status it must end with."""
         race = self.race if self.race is not None and self.race.open() else None
+        self.binding_flux = {}
         if race is not None:
             if status is not None:
                 race.status_seen(status)
@@ -585,8 +637,8 @@ class Environment:
     def quiesce_owed(self, f):
         """TLPs of f that were requested before its command was written: DMA
         writes whose last W beat was taken, unsent MRds, completions of host
-        requests whose last beat was taken, and interrupt MWrs that the MSI-X
-        unit decided to send. Each must leave m_tx before the command ends."""
+        memory requests whose last beat was taken, and interrupt MWrs that the
+        MSI-X unit decided to send. Each must leave m_tx before the command ends."""
         self.quiesce_settle()
         owed = []
         for record in self.dma_order.get("w", []):
@@ -595,9 +647,10 @@ class Environment:
         for record in self.dma_order.get("r", []):
             if record["func"] == f:
                 owed += [("read", mrd, record) for mrd in record["mrds"] if not mrd["sent"]]
+        # Completions of configuration requests are not owed (section 6.2)
         for tag, entry in self.pending.items():
             disp = entry.get("disp")
-            if disp is not None and disp.func == f and \
+            if disp is not None and disp.func == f and not config_request(disp) and \
                     self.sent.get(disp.ident, {}).get("last") is not None:
                 owed.append(("completion", entry, tag))
         for entry in self.ep.msix_out:
@@ -815,8 +868,8 @@ class Environment:
         entry = self.pending.get(tlp.tag)
         record = entry.get("race") if entry is not None else None
         if record is not None and record["phase"] is None:
-            def fits(expect, mask, stream):
-                return protection == stream and self.completion_fits(tlp, expect, mask)
+            def fits(expect, mask, streams):
+                return protection in streams and self.completion_fits(tlp, expect, mask)
             self.race_of(record).completion(record, fits)
             if record["phase"] is None:
                 record["answered"] = True
@@ -827,16 +880,25 @@ class Environment:
             return
         self.quiesce_left(entry)
         if entry["kind"] == "single":
-            expect = entry["expect"]
-            if entry.get("may_abort") and tlp.status == tlps.CPL_CA:
+            expect, mask = entry["expect"], entry["mask"]
+            # A configuration completion keeps its data when its binding ends
+            if entry.get("may_abort") and tlp.status == tlps.CPL_CA and "epoch" not in entry:
                 self.check(not tlp.has_data(), "CA completion with data, tag %#x" % tlp.tag)
                 self.count_abort(tlp)
                 del self.pending[tlp.tag]
                 return
-            self.compare_completion(tlp, expect, entry["mask"])
-            self.check(protection == entry["stream"],
+            if "candidates" in entry:
+                fitting = [c for c in entry["candidates"]
+                           if self.completion_fits(tlp, c["expect"], c["mask"])]
+                if fitting:
+                    expect, mask = fitting[0]["expect"], fitting[0]["mask"]
+                entry["race_read"].read_seen(entry, fitting)
+            self.compare_completion(tlp, expect, mask)
+            streams = self.completion_streams(entry)
+            self.check(protection in streams,
                        "completion tag %#x protection %s, expected %s"
-                       % (tlp.tag, protection, entry["stream"]))
+                       % (tlp.tag, protection, " or ".join(sorted(
+                           "clear" if s is None else "stream %d" % s for s in streams))))
             del self.pending[tlp.tag]
             entry["done"] = tlp
             self.last_completion = tlp
@@ -2017,6 +2079,10 @@ class Environment:
         if self.quiesce_counts[0]:
             text.append("waits checked %d with %d TLPs owed" % tuple(self.quiesce_counts))
         return ", ".join(text) if text else "no latency samples"
+
+
+def config_request(disp):
+    return disp.tlp is not None and tlps.kind(disp.tlp) in hold.CONFIG_REQUESTS
 
 
 def is_message(header):
