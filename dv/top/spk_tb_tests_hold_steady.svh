@@ -11,19 +11,27 @@ endfunction
 // ----------------------------------------------------------------------------
 localparam int STEADY_FUNC        = 2;
 localparam int STEADY_OTHER       = 3;
-localparam int STEADY_END_LIMIT   = 2000;
-localparam int STEADY_AFTER_STOP  = 4000;
 localparam int STEADY_STALL_LIMIT = 2;
 localparam int STEADY_WARM        = 2;
-localparam int STEADY_SAMPLES     = 6;
+localparam int STEADY_SAMPLES     = 4;
 localparam int STEADY_SAMPLE_GAP  = 160;
-localparam int STEADY_BELOW       = 4;
-localparam int STEADY_ABOVE       = 4;
-localparam int STEADY_PHASES      = 3;
+localparam int STEADY_AROUND      = 2;
+localparam int STEADY_PAIR_LOW    = 39;
+localparam int STEADY_PAIR_HIGH   = 41;
+localparam int STEADY_FAST_LOW    = 4;
+localparam int STEADY_FAST_HIGH   = 8;
+localparam int STEADY_OUTSTANDING = 16;
 
-// Quiet cycles that a hold needs to decide: 3 quiescent cycles and the
-// decision cycle
-localparam int STEADY_QUIET       = 4;
+// End of a command, the first cycle with irq high. Configuration reads never
+// make a function busy, so VF 2 stays quiescent under every pattern. LOCK
+// must then end within 32 cycles of its CMD write. STOP and UNLOCK take no
+// snapshot but wait for the scrub, so they get the same 32 cycles counted
+// from the later of the CMD write and the fall of scrub_ack that ends the
+// scrub. A command still running after STEADY_END_LIMIT cycles fails its case,
+// and the reads stop so that it can end.
+localparam int STEADY_END_BOUND   = 32;
+localparam int STEADY_END_LIMIT   = 400;
+localparam int STEADY_AFTER_STOP  = 2000;
 
 // Commands share the numbering of the hold sweep
 localparam int STEADY_COMMANDS = SWEEP_COMMANDS;
@@ -31,18 +39,20 @@ localparam int STEADY_COMMANDS = SWEEP_COMMANDS;
 localparam int STEADY_SINGLE   = 0;
 localparam int STEADY_PAIR     = 1;
 localparam int STEADY_BEHIND   = 2;
-localparam int STEADY_PATTERNS = 3;
+localparam int STEADY_FAST     = 3;
+localparam int STEADY_PATTERNS = 4;
 
 function automatic string steady_pattern_name(input int pattern);
   case (pattern)
     STEADY_SINGLE: return "one read";
     STEADY_PAIR: return "two reads";
-    default: return "VF 3 then VF 2";
+    STEADY_BEHIND: return "VF 3 then VF 2";
+    default: return "fast reads";
   endcase
 endfunction
 
 function automatic int steady_size(input int pattern);
-  return pattern == STEADY_SINGLE ? 1 : 2;
+  return pattern == STEADY_PAIR || pattern == STEADY_BEHIND ? 2 : 1;
 endfunction
 
 function automatic int steady_target(input int pattern, input int index);
@@ -59,18 +69,25 @@ endfunction
 // Host reads
 // ----------------------------------------------------------------------------
 // Every period the host puts the reads of one instance of the pattern at the
-// head of the link queue, ahead of the stream completions of function 1.
+// head of the link queue, ahead of the stream completions of function 1. The
+// fast reads skip an instance while 16 reads await their completions.
 bit steady_on = 0;
 int steady_pattern = STEADY_SINGLE;
 int steady_period = 40;
 longint steady_due = 0;
 longint steady_first_due = 0;
 int steady_instances = 0;
+int steady_skipped = 0;
 int steady_pending = 0;
 int steady_pushed[2] = '{0, 0};
+int steady_cpls[2] = '{0, 0};
 
 function automatic int steady_slot(input int func);
   return func == STEADY_FUNC ? 0 : 1;
+endfunction
+
+function automatic int steady_unanswered();
+  return steady_pushed[0] + steady_pushed[1] - steady_cpls[0] - steady_cpls[1];
 endfunction
 
 function automatic void steady_push_instance();
@@ -78,6 +95,11 @@ function automatic void steady_push_instance();
   rx_item item;
   string answer;
   int func;
+  steady_instances++;
+  if (steady_pattern == STEADY_FAST && steady_unanswered() >= STEADY_OUTSTANDING) begin
+    steady_skipped++;
+    return;
+  end
   for (int i = 0; i < steady_size(steady_pattern); i++) begin
     func = steady_target(steady_pattern, i);
     answer = py($sformatf("cfg_rd %0d 0", func));
@@ -88,7 +110,6 @@ function automatic void steady_push_instance();
     steady_pending++;
   end
   for (int i = items.size() - 1; i >= 0; i--) u_link.queue.push_front(items[i]);
-  steady_instances++;
 endfunction
 
 always @(negedge clk) begin
@@ -107,10 +128,11 @@ longint steady_taken_at[$];
 int steady_taken_func[$];
 longint steady_cpl_at[$];
 int steady_cpl_func[$];
-int steady_cpls[2] = '{0, 0};
 longint steady_cmd_at = -1;
 longint steady_irq_at = -1;
+longint steady_scrub_end = -1;
 bit steady_irq_watch = 0;
+bit steady_scrub_ack = 0;
 int steady_tx_open = -1;
 
 always @(posedge clk) begin
@@ -161,6 +183,9 @@ always @(posedge clk) begin
   if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && s_apb_paddr == REG_CMD)
     steady_cmd_at = longint'(cycle);
   if (steady_irq_watch && irq && steady_irq_at < 0) steady_irq_at = longint'(cycle);
+  if (steady_irq_watch && steady_scrub_ack && !scrub_ack[STEADY_FUNC])
+    steady_scrub_end = longint'(cycle);
+  steady_scrub_ack = scrub_ack[STEADY_FUNC];
 end
 
 function automatic void steady_clear();
@@ -200,6 +225,7 @@ task automatic steady_start(input int pattern, input int period);
   steady_pattern = pattern;
   steady_period = period;
   steady_instances = 0;
+  steady_skipped = 0;
   steady_due = longint'(cycle) + 1;
   steady_first_due = steady_due;
   steady_on = 1;
@@ -208,10 +234,6 @@ endtask
 // Cycle in which instance n is put on the link
 function automatic longint steady_due_of(input int n);
   return steady_first_due + longint'(n) * steady_period;
-endfunction
-
-function automatic int steady_unanswered();
-  return steady_pushed[0] + steady_pushed[1] - steady_cpls[0] - steady_cpls[1];
 endfunction
 
 task automatic steady_stop();
@@ -262,7 +284,7 @@ task automatic steady_round_trip(input int pattern, input string state, output i
     if (steady_taken_func[i] == STEADY_FUNC) taken.push_back(steady_taken_at[i]);
   foreach (steady_cpl_at[i])
     if (steady_cpl_func[i] == STEADY_FUNC) done.push_back(steady_cpl_at[i]);
-  size = pattern == STEADY_PAIR ? 2 : 1;
+  size = steady_size(pattern);
   check(taken.size() == STEADY_SAMPLES * size && done.size() == STEADY_SAMPLES * size,
         $sformatf("round trip of %s: %0d reads of VF %0d taken and %0d completions, expected %0d",
                   steady_pattern_name(pattern), taken.size(), STEADY_FUNC, done.size(),
@@ -283,11 +305,10 @@ endtask
 // Command end
 // ----------------------------------------------------------------------------
 // CMD_STATUS is polled until busy falls. After STEADY_END_LIMIT cycles the
-// reads stop, so that a command that waits for them can end and the sweep go on.
+// reads stop, so that a command that waits for them can end and the run go on.
 // The model takes the end at the first read that shows it, as in fw_cmd_wait.
-task automatic steady_wait_end(input longint write_at, output bit in_time, output bit ended,
+task automatic steady_wait_end(input longint write_at, output bit ended,
                                output longint stopped_at, output logic [31:0] status);
-  in_time = 0;
   ended = 0;
   stopped_at = -1;
   do begin
@@ -298,7 +319,6 @@ task automatic steady_wait_end(input longint write_at, output bit in_time, outpu
     end
   end while (status[0] && (stopped_at < 0 || longint'(cycle) - stopped_at < STEADY_AFTER_STOP));
   ended = !status[0];
-  in_time = ended && stopped_at < 0;
   if (!ended) return;
   cmd_expected = py($sformatf("cmd_done %0d", status[7:4]));
   if (cmd_op == OP_UNLOCK && status[7:4] == 0) u_dut.u_top_chk.clear_fence(cmd_func);
@@ -310,14 +330,17 @@ endtask
 int steady_worst[STEADY_COMMANDS][STEADY_PATTERNS];
 string steady_worst_at[STEADY_COMMANDS][STEADY_PATTERNS];
 int steady_longest[STEADY_COMMANDS][STEADY_PATTERNS];
+int steady_longest_bound[STEADY_COMMANDS][STEADY_PATTERNS];
 int steady_cases[STEADY_COMMANDS][STEADY_PATTERNS];
 int steady_late[STEADY_COMMANDS][STEADY_PATTERNS];
 int steady_over[STEADY_COMMANDS][STEADY_PATTERNS];
+int steady_skips[STEADY_COMMANDS][STEADY_PATTERNS];
 int steady_trip[2][STEADY_PATTERNS];
 bit steady_broken = 0;
 
 // Offset of the CMD write from the instance put on the link: with the reads,
-// half a period later, and 4 cycles before the next instance
+// half a period later, and 4 cycles before the next instance. Fast reads
+// take the first two only.
 function automatic int steady_phase(input int index, input int period);
   case (index)
     0: return 0;
@@ -329,29 +352,17 @@ endfunction
 task automatic steady_case(input int command, input int pattern, input int period,
                            input int phase_index, input int seg);
   int op, target, phase, failures_before, sv_before, chk_before, stall, base, pushed[2], cpls[2];
-  int size, next, span;
-  longint due, apb_at, write_at, end_at, length, base_at, stopped_at;
+  int size, next, took, past;
+  longint due, apb_at, write_at, end_at, origin, length, base_at, stopped_at;
   logic [31:0] status;
-  bit in_time, ended, failed, quiet;
-  string name, outcome, window, result, verdict;
+  bit ended, in_time, in_bound, failed;
+  string name, outcome, verdict;
 
   if (steady_broken) return;
   op = sweep_opcode(command);
   phase = steady_phase(phase_index, period);
   name = $sformatf("%s, %s every %0d cycles, segment %0d", sweep_command_name(command),
                    steady_pattern_name(pattern), period, seg);
-
-  // A period that leaves the function idle at the ports for STEADY_QUIET
-  // cycles gives the command a quiescent window in every period
-  span = steady_trip[steady_protection(command)][pattern];
-  quiet = period >= span + STEADY_QUIET;
-  if (quiet) begin
-    window = "idle window";
-    result = {test_name, "-end"};
-  end else begin
-    window = "no idle window";
-    result = {test_name, "-end-busy"};
-  end
 
   // start state with the reads stopped
   sweep_prepare(command);
@@ -365,56 +376,60 @@ task automatic steady_case(input int command, input int pattern, input int perio
   steady_record = 1;
 
   // The reads of one read per period alternate between the segments, so the
-  // command meets an even instance, whose read is in segment seg.
+  // command meets an even instance, whose read is in segment seg. Reads of
+  // earlier instances may still wait on the link as the CMD write starts.
   steady_start(pattern, period);
   target = STEADY_WARM + STEADY_WARM % 2;
+  if (pattern == STEADY_FAST) target = 2 * (64 / period / 2 + 1);
   due = steady_due_of(target);
   apb_at = due + phase - perf_apb_cycles;
-
-  // The model must take the command ahead of every read that the block can
-  // hold, so no read may wait on the link as the write starts
   while (longint'(cycle) < apb_at) @(negedge clk);
-  check(steady_pending == 0,
-        $sformatf("%s: %0d reads still on the link as the CMD write starts", name,
-                  steady_pending));
   cmd_expected = py($sformatf("cmd %0d %0d 0 0", op, STEADY_FUNC));
   cmd_op = op;
   cmd_func = STEADY_FUNC;
   steady_cmd_at = -1;
   steady_irq_at = -1;
+  steady_scrub_end = -1;
   steady_irq_watch = 1;
   apb_write(REG_CMD, 32'(op) | 32'(STEADY_FUNC) << 8);
   wait (steady_cmd_at >= 0);
   write_at = steady_cmd_at;
   name = $sformatf("%s, CMD write %0d cycles after the reads", name, write_at - due);
 
-  steady_wait_end(write_at, in_time, ended, stopped_at, status);
+  steady_wait_end(write_at, ended, stopped_at, status);
   steady_irq_watch = 0;
   if (ended && status[7:4] == 0 && op != OP_LOCK) sweep_assigned = 0;
-  check(ended, $sformatf("%s: the command never ended, %0d cycles after the reads stopped",
+  check(ended, $sformatf("STEADY %s: the command never ended, %0d cycles after the reads stopped",
                          name, STEADY_AFTER_STOP));
   check(!ended || (status[7:4] == 0 && status[11:8] == op && cmd_expected.atoi() == 0),
-        $sformatf("%s: CMD_STATUS %08x, expected OK (model %s)", name, status, cmd_expected));
+        $sformatf("STEADY %s: CMD_STATUS %08x, expected OK (model %s)", name, status,
+                  cmd_expected));
   check(!ended || steady_irq_at >= 0,
-        $sformatf("%s: irq never rose at the end of the command", name));
-  named_check(result, in_time,
-              $sformatf("STEADY %s: no end within %0d cycles of the CMD write", name,
-                        STEADY_END_LIMIT));
+        $sformatf("STEADY %s: irq never rose at the end of the command", name));
   if (!ended) steady_broken = 1;
 
-  // stall from the CMD write to the end
-  end_at = !in_time ? write_at + STEADY_END_LIMIT - 1 :
-      steady_irq_at >= 0 ? steady_irq_at : longint'(cycle);
+  // end against its bound
+  in_time = ended && stopped_at < 0 && steady_irq_at >= 0;
+  end_at = in_time ? steady_irq_at : write_at + STEADY_END_LIMIT - 1;
+  origin = op != OP_LOCK && steady_scrub_end > write_at && steady_scrub_end <= end_at ?
+      steady_scrub_end : write_at;
+  took = int'(end_at - write_at);
+  past = int'(end_at - origin);
+  in_bound = in_time && past <= STEADY_END_BOUND;
+  named_check($sformatf("%s-end", test_name), in_bound,
+              $sformatf("STEADY %s: ended %0d cycles after the CMD write, %0d after %s, limit %0d",
+                        name, took, past, origin == write_at ? "it" : "the scrub",
+                        STEADY_END_BOUND));
+  outcome = !ended ? $sformatf("no end by %0d", STEADY_END_LIMIT) :
+      !in_time ? $sformatf("no end by %0d, ended after the reads stopped", STEADY_END_LIMIT) :
+      origin == write_at ? $sformatf("ended at %0d", took) :
+      $sformatf("ended at %0d, %0d after the scrub", took, past);
   length = end_at - write_at + 1;
   stall = steady_refused(write_at, end_at);
-  outcome = in_time ? $sformatf("ended at %0d", end_at - write_at) :
-      ended ? $sformatf("no end by %0d, ended %0d cycles after the reads stopped",
-                        STEADY_END_LIMIT, steady_irq_at - stopped_at) :
-      $sformatf("no end by %0d", STEADY_END_LIMIT);
   check_if_status(STEADY_FUNC);
 
-  // The same reads with no command, over as many cycles from an even instance
-  // at the same offset, in the state the command leaves
+  // The same reads with no command, over as many cycles from a later even
+  // instance at the same offset, in the state the command leaves
   if (!in_time) begin
     steady_stop();
     steady_settle(seg);
@@ -434,7 +449,7 @@ task automatic steady_case(input int command, input int pattern, input int perio
   size = 0;
   for (int slot = 0; slot < 2; slot++) begin
     check(steady_cpls[slot] - cpls[slot] == steady_pushed[slot] - pushed[slot],
-          $sformatf("%s: %0d reads of VF %0d, %0d completions at m_tx", name,
+          $sformatf("STEADY %s: %0d reads of VF %0d, %0d completions at m_tx", name,
                     steady_pushed[slot] - pushed[slot], slot == 0 ? STEADY_FUNC : STEADY_OTHER,
                     steady_cpls[slot] - cpls[slot]));
     size += steady_pushed[slot] - pushed[slot];
@@ -447,22 +462,23 @@ task automatic steady_case(input int command, input int pattern, input int perio
               $sformatf("STEADY %s: s_rx refused in %0d cycles, %0d with no command, limit %0d more",
                         name, stall, base, STEADY_STALL_LIMIT));
   failed = sweep_model_failures() != failures_before || sv_failed != sv_before
-      || u_dut.u_top_chk.failures != chk_before || !in_time || stall - base > STEADY_STALL_LIMIT;
+      || u_dut.u_top_chk.failures != chk_before || !in_bound || stall - base > STEADY_STALL_LIMIT;
 
   steady_cases[command][pattern]++;
-  if (!in_time) steady_late[command][pattern]++;
+  steady_skips[command][pattern] += steady_skipped;
+  if (!in_bound) steady_late[command][pattern]++;
   if (stall - base > STEADY_STALL_LIMIT) steady_over[command][pattern]++;
   if (stall - base > steady_worst[command][pattern]) begin
     steady_worst[command][pattern] = stall - base;
     steady_worst_at[command][pattern] = $sformatf("period %0d offset %0d segment %0d", period,
                                                   write_at - due, seg);
   end
-  if (in_time && length > steady_longest[command][pattern])
-    steady_longest[command][pattern] = int'(length);
-  verdict = "";
-  if (failed) verdict = ", FAILED";
-  $display("STEADY %s: %s, %0d reads, s_rx refused %0d (at%s) against %0d with no command, %s, IF_STATUS %s%s",
-           name, outcome, size, stall, steady_cycles(write_at, end_at), base, window,
+  if (in_time && took > steady_longest[command][pattern]) steady_longest[command][pattern] = took;
+  if (in_time && past > steady_longest_bound[command][pattern])
+    steady_longest_bound[command][pattern] = past;
+  verdict = failed ? ", FAILED" : "";
+  $display("STEADY %s: %s, %0d reads, s_rx refused %0d (at%s) against %0d with no command, IF_STATUS %s%s",
+           name, outcome, size, stall, steady_cycles(write_at, end_at), base,
            py($sformatf("if_status %0d", STEADY_FUNC)), verdict);
 endtask
 
@@ -471,20 +487,18 @@ endtask
 // ----------------------------------------------------------------------------
 // Function 1 runs on stream 0 and keeps 16 reads of 512 bytes open, answered
 // with 64-byte stream completions, so s_rx carries a beat in every cycle. VF 2
-// is the function under command and VF 3 is unlocked. +hold_steady_commands
-// and +hold_steady_patterns take bit masks, and +hold_steady_low and
-// +hold_steady_high bound the periods, for diagnosis only.
+// is the function under command and VF 3 is unlocked. One read goes every
+// period from 2 below to 2 above its round trip, the two-read patterns every
+// 39, 40 and 41 cycles, and fast reads every 4 to 8 cycles. +hold_steady_commands
+// and +hold_steady_patterns take bit masks, for diagnosis only.
 task automatic test_hold_steady();
-  int commands, patterns, low, high, refused, idle, bound_low, bound_high;
-  int period_low[2], period_high[2];
+  int commands, patterns, refused, idle, low, high, phases;
+  int period_low[STEADY_PATTERNS], period_high[STEADY_PATTERNS];
 
   if (!$value$plusargs("hold_steady_commands=%d", commands)) commands = 'hF;
-  if (!$value$plusargs("hold_steady_patterns=%d", patterns)) patterns = 'h7;
-  if (!$value$plusargs("hold_steady_low=%d", bound_low)) bound_low = 0;
-  if (!$value$plusargs("hold_steady_high=%d", bound_high)) bound_high = 1000;
-  if (commands != 'hF || patterns != 'h7 || bound_low != 0 || bound_high != 1000)
-    $display("STEADY runs commands %x patterns %x periods %0d to %0d only, for diagnosis",
-             commands, patterns, bound_low, bound_high);
+  if (!$value$plusargs("hold_steady_patterns=%d", patterns)) patterns = 'hF;
+  if (commands != 'hF || patterns != 'hF)
+    $display("STEADY runs commands %x patterns %x only, for diagnosis", commands, patterns);
 
   // set-up
   enumerate(4);
@@ -521,49 +535,51 @@ task automatic test_hold_steady();
 
   // round trips, clear from CONFIG_UNLOCKED and on stream 0 from RUN
   sweep_prepare(SWEEP_LOCK);
-  for (int pattern = 0; pattern < STEADY_PATTERNS; pattern++)
+  for (int pattern = 0; pattern < STEADY_BEHIND; pattern++)
     steady_round_trip(pattern, "CONFIG_UNLOCKED", steady_trip[0][pattern]);
   sweep_prepare(SWEEP_STOP);
-  for (int pattern = 0; pattern < STEADY_PATTERNS; pattern++)
+  for (int pattern = 0; pattern < STEADY_BEHIND; pattern++)
     steady_round_trip(pattern, "RUN", steady_trip[1][pattern]);
-  for (int protection = 0; protection < 2; protection++) begin
-    period_low[protection] = steady_trip[protection][STEADY_SINGLE] - STEADY_BELOW;
-    period_high[protection] = steady_trip[protection][STEADY_PAIR] + STEADY_ABOVE;
-    $display("STEADY periods %0d to %0d from %s", period_low[protection],
-             period_high[protection], sweep_state_name(protection == 0 ? SWEEP_LOCK : SWEEP_STOP));
-  end
 
   // sweep
+  period_low[STEADY_PAIR] = STEADY_PAIR_LOW;
+  period_high[STEADY_PAIR] = STEADY_PAIR_HIGH;
+  period_low[STEADY_BEHIND] = STEADY_PAIR_LOW;
+  period_high[STEADY_BEHIND] = STEADY_PAIR_HIGH;
+  period_low[STEADY_FAST] = STEADY_FAST_LOW;
+  period_high[STEADY_FAST] = STEADY_FAST_HIGH;
   for (int command = 0; command < STEADY_COMMANDS; command++) begin
     if (!commands[command]) continue;
+    period_low[STEADY_SINGLE] = steady_trip[steady_protection(command)][STEADY_SINGLE]
+        - STEADY_AROUND;
+    period_high[STEADY_SINGLE] = period_low[STEADY_SINGLE] + 2 * STEADY_AROUND;
     for (int pattern = 0; pattern < STEADY_PATTERNS; pattern++) begin
       if (!patterns[pattern]) continue;
       steady_worst[command][pattern] = -1000;
       steady_worst_at[command][pattern] = "";
-      low = period_low[steady_protection(command)];
-      high = period_high[steady_protection(command)];
-      if (low < bound_low) low = bound_low;
-      if (high > bound_high) high = bound_high;
+      low = period_low[pattern];
+      high = period_high[pattern];
+      phases = pattern == STEADY_FAST ? 2 : 3;
       // The first read after the CMD write takes each segment in turn, so
       // every offset meets both segments over two periods
       for (int period = low; period <= high; period++)
-        for (int phase = 0; phase < STEADY_PHASES; phase++)
+        for (int phase = 0; phase < phases; phase++)
           steady_case(command, pattern, period, phase, (period + phase) % SEG_N);
     end
   end
 
   // summary
-  $display("STEADY stall above the same reads with no command, limit %0d, and the longest command",
-           STEADY_STALL_LIMIT);
+  $display("STEADY stall above the same reads with no command, limit %0d, and the end, limit %0d cycles from the CMD write or the end of the scrub",
+           STEADY_STALL_LIMIT, STEADY_END_BOUND);
   for (int command = 0; command < STEADY_COMMANDS; command++)
     for (int pattern = 0; pattern < STEADY_PATTERNS; pattern++)
       if (steady_cases[command][pattern] != 0)
-        $display("STEADY SUMMARY %-26s %-15s %0d cases, worst %0d at %s, %0d over the limit, %0d with no end within %0d cycles, longest end %0d",
+        $display("STEADY SUMMARY %-26s %-15s %0d cases, worst stall %0d at %s, %0d over the limit, longest end %0d after the CMD write and %0d after its origin, %0d past the limit, %0d instances skipped",
                  sweep_command_name(command), steady_pattern_name(pattern),
                  steady_cases[command][pattern], steady_worst[command][pattern],
                  steady_worst_at[command][pattern], steady_over[command][pattern],
-                 steady_late[command][pattern], STEADY_END_LIMIT,
-                 steady_longest[command][pattern]);
+                 steady_longest[command][pattern], steady_longest_bound[command][pattern],
+                 steady_late[command][pattern], steady_skips[command][pattern]);
 
   hold_feed = 0;
   wait_idle();

@@ -309,14 +309,16 @@ TOP_CASES += \
     top-lock-cfg-busy-small:small:118:90000
 
 # LOCK, STOP and UNLOCK of VF 2 while the host reads VF 2 at a steady rate,
-# one read, two reads or a read of VF 3 and one of VF 2 each period, under
-# completions of function 1 in every cycle. Each command's stall of s_rx is
-# held to 2 cycles above the same reads without a command, and it must end
-# within 2,000 cycles. A command that does not costs about 4,500 cycles
-# before the sweep goes on.
+# one read around its round trip, two reads or a read of VF 3 and one of VF 2
+# every 39 to 41 cycles, or one read every 4 to 8 cycles, under completions of
+# function 1 in every cycle. Each command must end within 32 cycles of its CMD
+# write or of the end of its scrub, and its stall of s_rx is held to 2 cycles
+# above the same reads without a command. A passing run must stay within
+# 150,000 cycles, because the coverage build runs it at a few hundred cycles a
+# second.
 TOP_CASES += \
-    top-hold-steady:large:117:1000000 \
-    top-hold-steady-small:small:118:1000000
+    top-hold-steady:large:117:200000 \
+    top-hold-steady-small:small:118:200000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
