@@ -172,9 +172,10 @@ top-lock-cfg-busy, top-lock-cfg-busy-small     LOCK of a quiescent VF while othe
                                                configuration requests every 2 to 12 cycles, and with an
                                                allowed CfgWr of the VF around its CMD write
 top-hold-steady, top-hold-steady-small         LOCK, STOP and UNLOCK of a VF that the host reads at a
-                                               steady rate near the round trip of a read, under
-                                               completions at full rate, the stall of ``s_rx`` against
-                                               the same reads without the command, and the command's end
+                                               steady rate, near the round trip of a read and every 4 to
+                                               8 cycles, under completions at full rate, the end of each
+                                               command and the stall of ``s_rx`` against the same reads
+                                               without the command
 top-stream-frame, top-stream-frame-small       Stream writes whose frame is shorter or longer than their
                                                Length, then the next write of the sub-stream
 top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start
@@ -238,11 +239,22 @@ many left on ``s_dma`` ahead of the B response of such a posted write.
 
 When LOCK, STOP or UNLOCK is written, the model lists the TLPs of its
 function that were requested before. These are the MWrs of DMA writes whose
-last W beat was taken, MRds not yet sent, completions of host requests whose
-last beat was taken, and interrupt MWrs that the MSI-X unit decided to send.
-Each must leave ``m_tx`` by the cycle in which a CMD_STATUS read first shows
-the command ended, and a fenced one not sent by then must never leave. Each
-test prints how many waits were checked and how many TLPs they owed.
+last W beat was taken, MRds not yet sent, completions of host memory requests
+whose last beat was taken, and interrupt MWrs that the MSI-X unit decided to
+send. Each must leave ``m_tx`` by the cycle in which a CMD_STATUS read first
+shows the command ended, and a fenced one not sent by then must never leave.
+Completions of configuration requests are not listed, because they never
+make their function busy. Each test prints how many waits were checked and
+how many TLPs they owed.
+
+A completion of a configuration request carries its data and status whatever
+happens to the binding of its function, and is never a CA completion. It
+leaves under the binding that the model had when the request was decided.
+When that binding changes afterwards, or while a command that changes it
+is running (LOCK, STOP or UNLOCK waiting, STREAM_OFF until CMD_STATUS shows
+its end), the completion may also leave clear. A configuration read may in
+that case also leave under the new binding, because the model cannot tell
+whether the configuration space served it before or after the change.
 
 A request of a function that arrives between the CMD write of its LOCK,
 STOP or UNLOCK and the end of that command may be taken before the router
@@ -256,6 +268,16 @@ function, and everything that follows is then checked exactly against the
 chosen outcome. Requests whose two outcomes cannot be told apart at the
 ports keep the outcome decided on arrival, and the release latency of
 requests received in such a window is not checked.
+
+A configuration read is never held, so it never decides the outcome of the
+command itself. It queues behind a held request, though, and is served after
+it. The model therefore computes the read's data once as decided and once
+for each way in which the undecided requests ahead of it may have been held,
+and for a read that arrives while the command waits also as served after
+the command's end. The completion must match one of them. When only the
+data of one way matches, the model settles the requests ahead of the read
+that way, so a DEVCTL read after a racing write shows whether the write was
+held.
 
 A transmitted TLP whose last beat is taken at the edge at which the
 testbench raises ``link_reset`` is checked against the key sets from before
@@ -448,28 +470,33 @@ The receive sweeps and the full-rate test are shaped by the rules below.
 - top-hold-steady keeps the traffic of top-hold-stall, and the host reads
   VF 2 at a steady rate. Each period it puts one CfgRd0 of register 0, two
   of them back to back, or one of VF 3 with one of VF 2 right behind it at
-  the head of the link queue. The round trip of each pattern, from the first
-  read of VF 2 taken at ``s_rx`` to the last beat of the last completion of
-  VF 2 at ``m_tx``, is measured first in CONFIG_UNLOCKED and in RUN. The periods run from 4
-  cycles below the round trip of one read to 4 above that of two reads (32
-  to 45 cycles in the small build and 30 to 43 in the large one). In each
-  period the CMD write of LOCK, STOP, UNLOCK from CONFIG_LOCKED or UNLOCK
-  from ERROR entered by FAIL is placed with the reads, half a period after
-  them and 4 cycles before the next ones. In the large build the first read
-  after the write falls in each segment in turn. The stall is the number of
+  the head of the link queue. The round trip of one read and of two, from
+  the first read of VF 2 taken at ``s_rx`` to the last beat of the last
+  completion of VF 2 at ``m_tx``, is measured first in CONFIG_UNLOCKED and in
+  RUN. One read runs every period from 2 cycles below to 2 above its round
+  trip, and both two-read patterns every 39, 40 and 41 cycles. The fast
+  pattern reads VF 2 every 4 to 8 cycles and skips a read while 16 await
+  their completions. The CMD write of LOCK, STOP, UNLOCK from CONFIG_LOCKED
+  or UNLOCK from ERROR entered by FAIL is placed with the reads, half a
+  period after them and, except for the fast pattern, 4 cycles before the
+  next ones. Reads of earlier periods may still wait on the link then. In
+  the large build the first read after the write falls in each segment in
+  turn. VF 2 has no other traffic, so it stays quiescent under every
+  pattern. The end of the command is the rise of ``irq``. LOCK must end
+  within 32 cycles of its CMD write (specification section 6.4). STOP and
+  UNLOCK take no snapshot but wait for the scrub, so they must end within
+  32 cycles of the later of the CMD write and the fall of ``scrub_ack`` that
+  ends the scrub. The end is reported on the result line top-hold-steady-end,
+  and a command still running 400 cycles after its CMD write fails its case,
+  after which the reads stop so that it can end. The stall is the number of
   cycles with ``s_rx_valid`` high and ``s_rx_ready`` low from the CMD write to
-  the rise of ``irq`` at the command's end. It may exceed by at most 2 that
-  of the same reads over as many cycles at the same offset with no command,
-  in the state that the command leaves, and it is reported on the result
-  line top-hold-steady-stall. The command must end with OK within 2,000
-  cycles of the CMD write, after which the reads stop so that it can end
-  and the sweep go on. When the period exceeds the round trip by fewer than
-  4 cycles, VF 2 may never be quiescent for the 3 cycles and the decision
-  cycle that section 6.2 of the specification asks of a hold, and this check
-  is reported on the result line top-hold-steady-end-busy instead of
-  top-hold-steady-end. The model checks
-  the data and protection of every completion, the command's status and
-  IF_STATUS, and every read must be answered once.
+  the end. It may exceed by at most 2 that of the same reads over as many
+  cycles at the same offset with no command, in the state that the command
+  leaves, and it is reported on the result line top-hold-steady-stall. Every
+  read must be answered exactly once, and the model checks the data, status
+  and protection of every completion, the command's status and IF_STATUS.
+  A summary line per command and pattern gives the worst stall and the
+  longest end. A passing run takes at most 150,000 cycles in each build.
 - top-perf-events also sends a CfgRd0 of the spare function during each LOCK
   and UNLOCK. LOCK reads are taken 0 to 6 cycles after the CMD write and 2
   cycles after the latest end seen. UNLOCK reads are taken at the CMD write,
