@@ -1015,7 +1015,8 @@ A function is quiescent when all of the conditions below hold.
   count.
 
 Configuration reads and the completions of configuration requests never
-make a function busy. What a configuration read returns and where its
+make a function busy. Here a configuration request is a clear CfgRd0 or
+CfgWr0 that the function's configuration space serves (section 8.3). What a configuration read returns and where its
 completion goes do not depend on the interface state (section 8.3), and a
 completion of a configuration request keeps its data when the binding of
 its function changes while it is queued (section 9.4). The host can
