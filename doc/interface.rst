@@ -1016,14 +1016,14 @@ A function is quiescent when all of the conditions below hold.
 
 Configuration reads and the completions of configuration requests never
 make a function busy. Here a configuration request is a clear CfgRd0 or
-CfgWr0 that the function's configuration space serves (section 8.3). What a configuration read returns and where its
-completion goes do not depend on the interface state (section 8.3), and a
+CfgWr0 that the function's configuration space serves (section 8.3). What
+such a read returns does not depend on the interface state, and a
 completion of a configuration request keeps its data when the binding of
 its function changes while it is queued (section 9.4). The host can
 therefore read the configuration space of a function at any rate while a
-command waits for that function. A configuration write still counts until
-it has been applied and its completion is queued, because it must be
-filtered and applied under one state.
+command waits for that function. A configuration write counts until it has
+been applied and its completion is queued, because it must be filtered and
+applied under one state.
 
 LOCK, STOP and UNLOCK wait for quiescence. BIND and STREAM_OFF require it of
 the functions they bind or unbind and fail otherwise. While a function waits,
