@@ -244,7 +244,9 @@ whose last beat was taken, and interrupt MWrs that the MSI-X unit decided to
 send. Each must leave ``m_tx`` by the cycle in which a CMD_STATUS read first
 shows the command ended, and a fenced one not sent by then must never leave.
 Completions of configuration requests are not listed, because they never
-make their function busy. Each test prints how many waits were checked and
+make their function busy. Here, as in the specification, a configuration
+request is a clear CfgRd0 or CfgWr0 that the configuration space serves,
+and the UR of one that carries a stream prefix is listed. Each test prints how many waits were checked and
 how many TLPs they owed.
 
 A completion of a configuration request carries its data and status whatever
@@ -269,8 +271,8 @@ chosen outcome. Requests whose two outcomes cannot be told apart at the
 ports keep the outcome decided on arrival, and the release latency of
 requests received in such a window is not checked.
 
-A configuration read is never held, so it never decides the outcome of the
-command itself. It queues behind a held request, though, and is served after
+A configuration read that the configuration space serves is never held,
+so it never decides the outcome of the command itself. It queues behind a held request, though, and is served after
 it. The model therefore computes the read's data once as decided and once
 for each way in which the undecided requests ahead of it may have been held,
 and for a read that arrives while the command waits also as served after

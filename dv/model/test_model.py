@@ -1825,6 +1825,22 @@ def config_completions_are_not_owed():
         assert env.failed == 0 and not env.pending and not env.idle()
         assert env.quiesce_counts == [1, 0]
 
+    # The router's UR of a CfgRd0 on a stream is owed, and it races LOCK
+    def owe_prefixed_read(env):
+        tlp = tlps.cfg_read(0, env.target_id(0), 0, env.alloc_tag())
+        ident, _ = env.submit(env.protect(tlp, 1))
+        env.rx_done(ident, 5)
+        return env.sent[ident]["disp"].completion
+    env, cpl = locked_with(owe_prefixed_read)
+    assert cpl.status == tlps.CPL_UR and env.quiesce_counts == [1, 1]
+    env.now = 51
+    quiet(lambda: env.tx_tlp(tlps.pack(cpl), 48))
+    assert env.failed == 1
+    env, bridge = racing_pf()
+    bridge._cmd(["2", "0", "0", "0"])
+    ident, _ = env.submit(env.protect(tlps.cfg_read(0, env.target_id(0), 0, 9), 1))
+    assert "race" in env.sent[ident]
+
 
 def failed_pf_on_stream():
     env, bridge = running_pf()

@@ -184,8 +184,8 @@ class Race:
         kind = None if getattr(disp, "raw_header", None) is not None else tlps.kind(tlp)
         if kind is not None and kind not in MEMORY_REQUESTS + CONFIG_REQUESTS:
             return False
-        # A configuration read is never held (section 6.2)
-        if kind == "cfgrd":
+        # A configuration read that the configuration space serves is never held
+        if kind == "cfgrd" and disp.action == "cfg":
             return False
         # A stream TLP that its checks drop has no routing outcome to hold, and
         # a configuration request skips the checks

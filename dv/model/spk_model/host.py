@@ -2082,7 +2082,9 @@ class Environment:
 
 
 def config_request(disp):
-    return disp.tlp is not None and tlps.kind(disp.tlp) in hold.CONFIG_REQUESTS
+    """A clear CfgRd0 or CfgWr0 that the configuration space serves. Its
+    completion never makes the function busy (section 6.2)."""
+    return disp.action == "cfg" and tlps.kind(disp.tlp) in hold.CONFIG_REQUESTS
 
 
 def is_message(header):
