@@ -201,7 +201,8 @@ module spk_cfg_engine #(
   wire [FUNC_W-1:0] reset_func_now = error_reset_pend_reg ? error_reset_func_reg : flr_reset_func;
   wire snap_take = snap_open && snap_req_valid;
 
-  // A request keeps its function busy until its completion is queued
+  // A write keeps its function busy until its completion is queued. A read
+  // never makes its function busy.
   wire req_active = eng_reg == E_REQ_RD || eng_reg == E_REQ_EX || eng_reg == E_EXT ||
       eng_reg == E_CPL;
   wire srd_take = srd_open && snap_rd_valid;
@@ -543,8 +544,8 @@ module spk_cfg_engine #(
   assign flr_reset_ready       = flr_open;
   assign snap_req_ready        = snap_open;
   assign reset_pend            = error_reset_pend_reg;
-  assign req_busy              = req_active ? {{(FUNC_N - 1) {1'b0}}, 1'b1} << op_func_reg :
-      {FUNC_N{1'b0}};
+  assign req_busy              = (req_active && op_write_reg) ?
+      {{(FUNC_N - 1) {1'b0}}, 1'b1} << op_func_reg : {FUNC_N{1'b0}};
   assign cfg_cpl_tx_valid      = eng_reg == E_CPL && cpl_hdr_pend_reg;
   assign cfg_cpl_tx_func       = op_func_reg;
   assign cfg_cpl_tx_hdr        = cpl_hdr_reg;

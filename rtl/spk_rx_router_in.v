@@ -285,7 +285,9 @@ module spk_rx_router_in #(
       assign vf_near[g] = vf_borrow ? vf_next : vf_same;
       assign vf_index[g*8+:8] = vf_low;
 
-      // Requests counted as busy while in stage 2
+      // Requests counted as busy while in stage 2. A configuration read is
+      // neither counted nor held, because what it returns and where its
+      // completion goes do not depend on the interface state.
       wire              is_mem = kind == `SPK_KIND_MRD || kind == `SPK_KIND_MWR;
       wire [       8:0] vf_func = {1'b0, vf_low} + 9'd1;
       wire [FUNC_W-1:0] mem_func = pf_hit[g] ? {FUNC_W{1'b0}} : vf_func[FUNC_W-1:0];
@@ -293,7 +295,7 @@ module spk_rx_router_in #(
       assign cand_func[g*FUNC_W+:FUNC_W] = mem_func;
       assign cand_onehot[g*FUNC_N+:FUNC_N] = {{(FUNC_N - 1) {1'b0}}, 1'b1} << mem_func;
       wire              mem_known = pf_hit[g] || (vf_near[g] && vf_fits[g]);
-      assign busy_valid[g] = s1_sop[g] && ((is_mem && mem_known) || cfg_go[g] ||
+      assign busy_valid[g] = s1_sop[g] && ((is_mem && mem_known) || write_go[g] ||
                                            kind == `SPK_KIND_UNSUP_NP);
       wire              bar_routed = (raw[4:0] == `SPK_TYPE_MEM_LOCK) ||
           (raw[4:0] == `SPK_TYPE_FETCH_ADD) || (raw[4:0] == `SPK_TYPE_SWAP) ||
