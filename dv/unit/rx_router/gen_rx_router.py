@@ -545,6 +545,26 @@ def probes(env):
             tlp.cfg_request(True, (CFG_BUS << 8) | locked, REG_BAR0, 0x0001, 0x21, 0xF, 0x5)]
 
 
+def hold_cases(env):
+    """Configuration requests of one unlocked function for the request hold,
+    each alone in its beat. Each case gives the TLP, whether it is a write,
+    whether it is poisoned, and the cycle in which it reaches the router's
+    first stage, counted from the decision cycle of the command. The first
+    case arrives before its decision cycle, because the testbench measures
+    the parser's latency with it."""
+    target = (CFG_BUS << 8) | env.clear_fn
+    plan = [(0, 0, -1), (0, 0, 0), (0, 0, 1), (1, 0, -1), (1, 0, 0), (1, 0, 1),
+            (0, 1, -1), (1, 1, -1)]
+    cases = []
+    for number, (write, poisoned, offset) in enumerate(plan):
+        t = tlp.cfg_request(bool(write), target, 1 if write else 0, 0x0001, 0x30 + number, 0x3,
+                            0x0006)
+        if poisoned:
+            t[2] |= 0x40
+        cases.append((t, write, poisoned, offset))
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", choices=sorted(tlp.BUILDS), default="large")
@@ -566,11 +586,20 @@ def main():
     probe_first = len(tlps)
     tlps += probes(env)
     align |= {probe_first, probe_first + 1}
+    hold_first = len(tlps)
+    holds = hold_cases(env)
+    tlps += [t for t, _, _, _ in holds]
+    align |= set(range(hold_first, len(tlps)))
     beats, _, _, recs = tlp.parse(tlps, build["SEG_N"], rng, 0.15, align, tight)
-    probe_beat = recs[probe_first]["start"] // (tlp.SEG_DW * build["SEG_N"])
+    beat_dw = tlp.SEG_DW * build["SEG_N"]
+    probe_beat = recs[probe_first]["start"] // beat_dw
 
     out = dict(rtr=[], cfg=[], cpl=[], err=[], evt=[])
-    for entry in recs:
+    for entry in recs[:hold_first]:
+        route(env, entry, out)
+    hold_start = [len(out[name]) for name in ("rtr", "cfg", "cpl", "evt", "err")]
+    hold_start.insert(2, sum(1 for entry in out["cfg"] if entry[0]))
+    for entry in recs[hold_first:]:
         route(env, entry, out)
 
     os.makedirs(args.out, exist_ok=True)
@@ -608,6 +637,11 @@ def main():
     with open(os.path.join(args.out, "count.txt"), "w") as f:
         f.write(f"{probe_beat} {len(out['cfg'])} {writes}\n")
         f.write(f"{env.fence_fn} {env.fence_lookups} {env.quiet_lookups}\n")
+        f.write(f"{env.clear_fn} " + " ".join(str(n) for n in hold_start) + "\n")
+    with open(os.path.join(args.out, "hold.txt"), "w") as f:
+        for number, (_, write, poisoned, offset) in enumerate(holds):
+            beat = recs[hold_first + number]["start"] // beat_dw
+            f.write(f"{beat} {write} {poisoned} {offset}\n")
 
 
 if __name__ == "__main__":

@@ -294,6 +294,23 @@ module tb_rx_router;
   int probe_beat;
   int exp_credits;
   int exp_credit_data;
+
+  // Directed hold cases, and where their expected entries start
+  typedef struct {
+    int beat;
+    int write;
+    int poisoned;
+    int offset;
+  } hold_case_t;
+
+  hold_case_t hold_cases[$];
+  int hold_func;
+  int hold_tlp;
+  int hold_cfg;
+  int hold_writes;
+  int hold_cpl;
+  int hold_evt;
+  int hold_err;
   string dir;
   string name;
   int passed = 0;
@@ -446,6 +463,19 @@ module tb_rx_router;
     fd   = $fopen({dir, "/count.txt"}, "r");
     code = $fscanf(fd, "%d %d %d\n", probe_beat, exp_credits, exp_credit_data);
     code = $fscanf(fd, "%d %d %d\n", fence_func, exp_fence_lookups, exp_quiet_lookups);
+    code = $fscanf(fd, "%d %d %d %d %d %d %d\n", hold_func, hold_tlp, hold_cfg, hold_writes,
+                   hold_cpl, hold_evt, hold_err);
+    $fclose(fd);
+
+    fd = $fopen({dir, "/hold.txt"}, "r");
+    if (fd == 0) $fatal(1, "missing %s/hold.txt", dir);
+    while (!$feof(
+        fd
+    )) begin
+      hold_case_t h;
+      code = $fscanf(fd, "%d %d %d %d\n", h.beat, h.write, h.poisoned, h.offset);
+      if (code == 4) hold_cases.push_back(h);
+    end
     $fclose(fd);
   endtask
 
@@ -768,32 +798,184 @@ module tb_rx_router;
   endtask
 
   // --------------------------------------------------------------------------
-  // Receive hold: random holds of single functions during the random mix
+  // Receive hold
   // --------------------------------------------------------------------------
-  // A request of a held function must stay at the first stage. Holds only
-  // delay, so the expected routing and its order are unchanged.
+  // The random mix toggles holds of single functions. A request of a held
+  // function must stay at the first stage, while configuration reads of held
+  // functions are still taken. Holds only delay, so the expected routing and
+  // its order are unchanged.
+  //
+  // In the directed cases a command model raises the hold of case_func in
+  // the decision cycle when no request of the function entered the first
+  // stage in the cycle before, and keeps it for the next cycle when the
+  // function is not busy in the decision cycle. The decision cycle is placed
+  // relative to the cycle in which the case's request reaches the first
+  // stage, found from the parser's latency. The first case measures that
+  // latency, so it must reach the first stage before its decision cycle.
   logic [FUNC_N-1:0] rx_hold = '0;
   bit hold_random = 0;
   int hold_stalls = 0;
+  int held_reads = 0;
+
+  int case_func = -1;
+  int case_offset = 0;
+  int parse_cycles = -1;
+  longint case_sent;
+  longint case_arrive;
+  longint case_taken;
+  longint decide_cycle;
+  longint cfg_taken;
+  longint cpl_taken;
+  longint busy_first;
+  longint busy_last;
+  int busy_cycles;
+  int busy_next_cycles;
+  int other_busy;
+  bit hold_rose;
+  bit decided;
 
   always @(posedge clk) begin
-    if (!hold_random) begin
-      rx_hold <= '0;
-    end else if ($urandom_range(99) < 8) begin
-      rx_hold <= rx_hold ^ (FUNC_N'(1) << $urandom_range(FUNC_N - 1));
+    logic [FUNC_N-1:0] hold_next;
+    hold_next = '0;
+    if (hold_random) begin
+      hold_next = rx_hold;
+      if ($urandom_range(99) < 8) hold_next = hold_next ^ (FUNC_N'(1) << $urandom_range(FUNC_N - 1));
+    end else if (case_func >= 0) begin
+      if (s_rx_valid && s_rx_ready && case_sent < 0) begin
+        case_sent = cycle;
+        if (parse_cycles >= 0) decide_cycle = case_sent + parse_cycles - case_offset;
+      end
+      if (rxp_valid && (|rxp_sop) && case_arrive < 0) begin
+        case_arrive = cycle;
+        if (parse_cycles < 0) begin
+          parse_cycles = int'(case_arrive - case_sent);
+          decide_cycle = case_arrive - case_offset;
+        end
+      end
+      if (decide_cycle >= 0 && cycle == decide_cycle - 1) begin
+        hold_next[case_func] = !rtr_rx_busy_next[case_func];
+      end
+      if (decide_cycle >= 0 && cycle == decide_cycle && rx_hold[case_func]) begin
+        hold_rose = 1'b1;
+        decided = !rtr_rx_busy[case_func];
+        hold_next[case_func] = decided;
+      end
     end
+    rx_hold <= hold_next;
   end
 
   always @(posedge clk) begin
     if (!rst && !link_reset && u_router.u_in.s1_take) begin
       for (int s = 0; s < SEG_N; s++) begin
+        logic [HDR_W-1:0] hdr;
+        logic [15:0] target;
+        hdr = rxp_hdr[s*HDR_W+:HDR_W];
+        target = hdr[`SPK_HDR_CPLID];
         if (u_router.u_in.busy_valid[s] && rx_hold[u_router.u_in.busy_func[s*FUNC_W+:FUNC_W]])
           fail($sformatf("request of held function %0d taken in segment %0d",
                          u_router.u_in.busy_func[s*FUNC_W+:FUNC_W], s));
+        if (u_router.u_in.cfg_go[s] && hdr[`SPK_HDR_KIND] == `SPK_KIND_CFGRD &&
+            rx_hold[target[FUNC_W-1:0]])
+          held_reads++;
       end
     end
     if (!rst && rxp_valid && u_router.u_in.s1_free && u_router.u_in.req_hold) hold_stalls++;
   end
+
+  // Timing of the directed case in flight
+  always @(posedge clk) begin
+    if (case_func >= 0 && !rst) begin
+      if (rxp_valid && rxp_ready && (|rxp_sop) && case_taken < 0) case_taken = cycle;
+      if (rtr_rx_busy[case_func]) begin
+        if (busy_first < 0) busy_first = cycle;
+        busy_last = cycle;
+        busy_cycles++;
+      end
+      if (rtr_rx_busy_next[case_func]) busy_next_cycles++;
+      if ((rtr_rx_busy | rtr_rx_busy_next) & ~(FUNC_N'(1) << case_func)) other_busy++;
+      if (cfg_req_valid && cfg_req_ready) cfg_taken = cycle;
+      if (rtr_cpl_tx_valid && rtr_cpl_tx_ready) cpl_taken = cycle;
+    end
+  end
+
+  // One case: the request alone in its beat, with every output ready
+  task automatic hold_case(input int number);
+    hold_case_t c;
+    string what;
+    string kind_name;
+    string sign;
+    longint taken_expected;
+    c = hold_cases[number];
+    kind_name = c.write ? "CfgWr0" : "CfgRd0";
+    if (c.poisoned) kind_name = {"poisoned ", kind_name};
+    sign = (c.offset > 0) ? "+" : "";
+    what = $sformatf("hold case %0d, %s reaching the first stage at decision %s%0d", number,
+                     kind_name, sign, c.offset);
+    case_sent = -1;
+    case_arrive = -1;
+    case_taken = -1;
+    decide_cycle = -1;
+    cfg_taken = -1;
+    cpl_taken = -1;
+    busy_first = -1;
+    busy_last = -1;
+    busy_cycles = 0;
+    busy_next_cycles = 0;
+    other_busy = 0;
+    hold_rose = 0;
+    decided = 0;
+    case_offset = c.offset;
+    case_func = hold_func;
+    drive(c.beat, c.beat + 1, 1'b0);
+    wait_idle();
+    case_func = -1;
+
+    if (case_arrive != case_sent + parse_cycles || decide_cycle - 1 < case_sent ||
+        (number == 0 && c.offset >= 0)) begin
+      fail($sformatf("%s: reached the first stage %0d cycles after s_rx, planned %0d", what,
+                     case_arrive - case_sent, parse_cycles));
+      return;
+    end
+    if (other_busy != 0) fail($sformatf("%s: other functions busy in %0d cycles", what, other_busy));
+    else passed++;
+
+    if (!c.write) begin
+      // A read is neither held nor counted, so the decision is made as planned
+      if (case_taken == case_arrive && busy_cycles == 0 && busy_next_cycles == 0 && hold_rose &&
+          decided)
+        passed++;
+      else
+        fail($sformatf(
+             "%s: taken %0d cycles late, busy %0d cycles, busy_next %0d cycles, hold %0d, decided %0d",
+             what, case_taken - case_arrive, busy_cycles, busy_next_cycles, hold_rose, decided));
+    end else if (c.poisoned) begin
+      // Answered UR under any state, busy until its completion leaves
+      if (case_taken == case_arrive && busy_cycles > 0 && busy_last == cpl_taken &&
+          busy_cycles == busy_last - busy_first + 1)
+        passed++;
+      else
+        fail($sformatf("%s: taken %0d cycles late, busy %0d cycles from %0d to %0d, completion %0d",
+                       what, case_taken - case_arrive, busy_cycles, busy_first - case_arrive,
+                       busy_last - case_arrive, cpl_taken - case_arrive));
+    end else begin
+      // A write in the first stage in the cycle before keeps the hold down.
+      // Otherwise the decision is made, the write is held in the decision
+      // cycle and the cycle after, and it counts from the cycle after the
+      // first stage takes it until the configuration space takes it.
+      taken_expected = (c.offset < 0) ? case_arrive : decide_cycle + 2;
+      if (hold_rose == (c.offset >= 0) && (!hold_rose || decided) &&
+          case_taken == taken_expected && busy_next_cycles == int'(case_taken - case_arrive + 1) &&
+          busy_first == case_taken + 1 && busy_last == cfg_taken &&
+          busy_cycles == busy_last - busy_first + 1)
+        passed++;
+      else
+        fail($sformatf(
+             "%s: hold %0d, decided %0d, taken at %0d (expected %0d), busy_next %0d cycles, busy from %0d to %0d (%0d cycles), cfg at %0d, cycles after the decision",
+             what, hold_rose, decided, case_taken - decide_cycle, taken_expected - decide_cycle,
+             busy_next_cycles, busy_first - decide_cycle, busy_last - decide_cycle, busy_cycles,
+             cfg_taken - decide_cycle));
+    end
+  endtask
 
   int mwr_latency;
   int fence_latency;
@@ -817,6 +999,8 @@ module tb_rx_router;
     wait_idle();
     if (hold_stalls == 0) fail("no request met a receive hold");
     else passed++;
+    if (held_reads == 0) fail("no configuration read passed a receive hold");
+    else passed++;
     if (rtr_rx_busy != 0) fail("busy while idle");
     count_lookups = 0;
     if (fence_lookups != exp_fence_lookups)
@@ -828,11 +1012,9 @@ module tb_rx_router;
                      exp_quiet_lookups));
     else passed++;
 
-    if (credits != exp_credits - 1 || credit_data != exp_credit_data - 1)
-      fail(
-          $sformatf(
-          "credits %0d/%0d data %0d/%0d", credits, exp_credits - 1, credit_data, exp_credit_data - 1
-          ));
+    if (credits != hold_cfg - 1 || credit_data != hold_writes - 1)
+      fail($sformatf("credits %0d/%0d data %0d/%0d", credits, hold_cfg - 1, credit_data,
+                     hold_writes - 1));
 
     // A link reset, then a full reset, under traffic. Outputs are not
     // compared here, but every output must go quiet and stay so.
@@ -863,13 +1045,13 @@ module tb_rx_router;
     // Latency probes with every output ready, the first one in the cycle
     // after the reset ends
     checking = 1;
-    tlp_index = exp_tlps.size() - 1;
-    cfg_index = exp_cfgs.size() - 1;
-    err_index = exp_errs.size() - 1;
-    cpl_index = exp_cpls.size();
-    evt_index = exp_evts.size();
-    credits = exp_credits - 1;
-    credit_data = exp_credit_data - 1;
+    tlp_index = hold_tlp - 1;
+    cfg_index = hold_cfg - 1;
+    err_index = hold_err - 1;
+    cpl_index = hold_cpl;
+    evt_index = hold_evt;
+    credits = hold_cfg - 1;
+    credit_data = hold_writes - 1;
     ready_pct = 120;
     drive(probe_beat, probe_beat + 1, 1'b0);
     repeat (20) @(posedge clk);
@@ -880,6 +1062,11 @@ module tb_rx_router;
     $display("LATENCY: last beat at s_rx to last beat at rtr %0d cycles", mwr_latency);
     $display("LATENCY: configuration write last beat to err_evt_valid %0d cycles", fence_latency);
     wait_idle();
+
+    // Configuration requests of one function around the decision cycle of a
+    // command that waits for it
+    if (hold_cases.size() == 0) fail("no hold cases");
+    for (int i = 0; i < hold_cases.size(); i++) hold_case(i);
 
     if (tlp_index != exp_tlps.size())
       fail($sformatf("%0d of %0d TLPs", tlp_index, exp_tlps.size()));
