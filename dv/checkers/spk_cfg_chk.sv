@@ -18,6 +18,8 @@ module spk_cfg_chk #(
     input wire [                31:0] cpl_data_reg,
     input wire                        cfg_req_valid,
     input wire                        cfg_req_ready,
+    input wire [          FUNC_N-1:0] cfg_rx_busy,
+    input wire                        op_write,
     input wire                        wf_valid,
     input wire [       `SPK_WF_W-1:0] wf_decision,
     input wire [          FUNC_N-1:0] bm_reg,
@@ -71,6 +73,11 @@ module spk_cfg_chk #(
   a_one_request :
   assert property (@(posedge clk) disable iff (rst || link_reset)
     cfg_req_valid && cfg_req_ready |-> !cfg_cpl_tx_valid && !cfg_cpl_tx_data_valid);
+
+  // Only a write in service makes a function busy, and only its own
+  a_busy_write_only :
+  assert property (@(posedge clk) disable iff (rst || link_reset)
+    cfg_rx_busy != '0 |-> op_write && $onehot(cfg_rx_busy));
 
   // --------------------------------------------------------------------------
   // AER and DOE accesses
@@ -193,6 +200,8 @@ bind spk_cfg spk_cfg_chk #(
     .cpl_data_reg         (cfg_cpl_tx_data[31:0]),
     .cfg_req_valid        (cfg_req_valid),
     .cfg_req_ready        (cfg_req_ready),
+    .cfg_rx_busy          (cfg_rx_busy),
+    .op_write             (op_write),
     .wf_valid             (wf_valid),
     .wf_decision          (wf_decision),
     .bm_reg               (bm_en),

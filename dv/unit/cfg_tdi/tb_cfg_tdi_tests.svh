@@ -1233,6 +1233,57 @@ task automatic test_apb_reset_outputs();
 endtask
 
 // --------------------------------------------------------------------------
+// Busy output of the configuration space
+// --------------------------------------------------------------------------
+// Seen from the ports over the whole run: a write keeps exactly its own
+// function busy from the cycle after the engine takes it until its
+// completion header is taken, and a read never raises the output.
+bit svc_open = 1'b0;
+bit svc_write;
+int svc_func;
+bit svc_hdr_done;
+bit svc_data_done;
+int busy_read_cycles = 0;
+int busy_write_cycles = 0;
+int busy_write_misses = 0;
+int busy_idle_cycles = 0;
+int reads_served = 0;
+
+always @(posedge clk) begin
+  if (rst || link_reset) begin
+    svc_open = 1'b0;
+  end else begin
+    if (svc_open) begin
+      if (!svc_write && cfg_rx_busy != '0) busy_read_cycles++;
+      if (svc_write && cfg_rx_busy == FUNC_N'(1) << svc_func) busy_write_cycles++;
+      else if (svc_write) busy_write_misses++;
+      if (cpl_valid && cpl_ready) svc_hdr_done = 1'b1;
+      if (cpl_data_valid && cpl_data_ready) svc_data_done = 1'b1;
+      if (svc_hdr_done && (svc_write || svc_data_done)) begin
+        svc_open = 1'b0;
+        if (!svc_write) reads_served++;
+      end
+    end else if (cfg_rx_busy != '0) begin
+      busy_idle_cycles++;
+    end
+    if (cfg_req_valid && cfg_req_ready) begin
+      svc_open      = 1'b1;
+      svc_write     = cfg_req_write;
+      svc_func      = int'(cfg_req_func);
+      svc_hdr_done  = 1'b0;
+      svc_data_done = 1'b0;
+    end
+  end
+end
+
+task automatic check_cfg_busy();
+  check(busy_read_cycles == 0 && busy_write_misses == 0 && busy_idle_cycles == 0 &&
+        busy_write_cycles != 0 && reads_served != 0, $sformatf(
+        "configuration space busy in %0d cycles of %0d reads and in %0d cycles with no request, %0d write cycles without exactly the write's own bit, %0d with it",
+        busy_read_cycles, reads_served, busy_idle_cycles, busy_write_misses, busy_write_cycles));
+endtask
+
+// --------------------------------------------------------------------------
 // Configuration writes racing LOCK and UNLOCK of their function
 // --------------------------------------------------------------------------
 // Router stand-in that takes a write only in a cycle in which its function is
@@ -1387,6 +1438,7 @@ int          watch_func = -1;
 longint      watch_hold  [$];
 longint      watch_snap  [$];
 longint      watch_change[$];
+longint      watch_filter[$];
 int          other_hold = 0;
 logic  [1:0] watch_state;
 
@@ -1397,6 +1449,7 @@ always @(posedge clk) begin
       watch_snap.push_back(cycle);
     end
     if (state_of(watch_func) != watch_state) watch_change.push_back(cycle);
+    if (wf_valid && int'(wf_func) == watch_func) watch_filter.push_back(cycle);
     for (int f = 0; f < FUNC_N; f++) begin
       if (f != watch_func && if_rx_hold[f]) other_hold++;
     end
@@ -1408,6 +1461,7 @@ task automatic watch_begin(input int f);
   watch_hold.delete();
   watch_snap.delete();
   watch_change.delete();
+  watch_filter.delete();
   other_hold  = 0;
   watch_state = state_of(f);
   watch_func  = f;
@@ -1496,6 +1550,73 @@ task automatic engine_busy_case(input int f, input int offset, input bit late,
   cmd(OP_UNLOCK, f, 0, 0, ST_OK, {what, ": UNLOCK"});
 endtask
 
+// A read of the function itself reaches the engine in the cycle offset
+// after the start of quiescence, from the start to the cycle after the
+// snapshot request. The decision is neither delayed nor spoiled. The
+// snapshot waits for the engine only when the engine took the read before
+// the snapshot request.
+task automatic own_read_case(input int f, input int offset, input string what);
+  longint quiet;
+  logic [31:0] gen, value;
+  cfg_read(f, R_VSEC_GEN, gen);
+  dma_busy[f] = 1'b1;
+  cmd_issue(OP_LOCK, f, 0, 0);
+  wait_cycles(40);
+  check(cmd_busy && if_rx_block[f] && if_dma_block[f] && !if_rx_hold[f],
+        $sformatf("%s: waiting with the blocks up, no hold", what));
+  watch_begin(f);
+  fork
+    begin
+      wait_cycles(3);
+      dma_busy[f] = 1'b0;
+      quiet = cycle;
+    end
+    begin
+      // the read reaches the engine two cycles after the call
+      wait_cycles(offset + 1);
+      cfg_read(f, R_ID, value);
+    end
+  join
+  cmd_wait(st);
+  check(st == ST_OK && state_of(f) == LOCKED && watch_snap.size() == 1 &&
+        (offset >= 4 ? watch_snap[0] == quiet + 4 :
+                       watch_snap[0] >= quiet + 4 && watch_snap[0] < quiet + 20),
+        $sformatf("%s: status %0d state %0d, snapshot at%s", what, st, state_of(f),
+                  cycles_after(watch_snap, quiet)));
+  check(value == (f == 0 ? 32'h5350_1234 : 32'hFFFF_FFFF),
+        $sformatf("%s: ID read %08x", what, value));
+  watch_snap.delete();
+  expect_hold_cycles(quiet, " 3 4", "", " 5", what);
+  expect_lock_snapshot(f, gen, DEVCTL_DEFAULT[15:0], what);
+  cmd(OP_UNLOCK, f, 0, 0, ST_OK, {what, ": UNLOCK"});
+endtask
+
+// A write of the function offered to the filter in the decision cycle is
+// held in that cycle and the next, then filtered as locked. The command
+// keeps its timing and ends with OK, and the write sends the function to
+// ERROR afterwards.
+task automatic decision_write_case(input int f, input string what);
+  longint quiet;
+  logic [1:0] decision;
+  held_command(OP_LOCK, f, what, quiet);
+  wait_cycles(2);
+  race_write(f, R_DEVCTL, 4'h3, DEVCTL_DEFAULT ^ 32'h0100, decision);
+  cmd_wait(st);
+  watch_func = -1;
+  check(st == ST_OK && decision == ERROR && state_of(f) == IF_ERROR &&
+        cause_of(f) == CAUSE_LOCKED_WR, $sformatf(
+        "%s: status %0d decision %0d state %0d cause %0d", what, st, decision, state_of(f),
+        cause_of(f)));
+  check(cycles_after(watch_hold, quiet) == " 3 4" && cycles_after(watch_snap, quiet) == " 4" &&
+        watch_change.size() == 2 && watch_change[0] == quiet + 5 &&
+        cycles_after(watch_filter, quiet) == " 5" && other_hold == 0, $sformatf(
+        "%s: hold at%s, snapshot at%s, new state at%s, filter at%s, expected 3 4, 4, 5 and ERROR, 5",
+        what, cycles_after(watch_hold, quiet), cycles_after(watch_snap, quiet),
+        cycles_after(watch_change, quiet), cycles_after(watch_filter, quiet)));
+  cmd(OP_UNLOCK, f, 0, 0, ST_OK, {what, ": UNLOCK"});
+  expect_write(f, R_DEVCTL, 4'h3, DEVCTL_DEFAULT, ALLOW, {what, ": DEVCTL restored"});
+endtask
+
 // An s_msix request of the function taken in the decision cycle fails the
 // decision, and one taken in the cycle before delays the hold
 task automatic msix_take_case(input int f, input int offset, input string what);
@@ -1569,6 +1690,15 @@ task automatic test_hold_timing();
   engine_busy_case(2, 3, 1'b1, "hold engine busy at the snapshot");
   cmd(OP_BIND, 2, 0, 0, ST_OK, "hold engine: BIND 2 0 third");
   engine_busy_case(2, 4, 1'b0, "hold engine read beside the snapshot");
+
+  // Reads of the function itself around the decision, and a write of it
+  // offered in the decision cycle
+  for (int offset = 0; offset <= 5; offset++) begin
+    cmd(OP_BIND, 2, 0, 0, ST_OK, $sformatf("hold own read at %0d: BIND 2 0", offset));
+    own_read_case(2, offset, $sformatf("hold own read at %0d", offset));
+  end
+  cmd(OP_BIND, 2, 0, 0, ST_OK, "hold write at the decision: BIND 2 0");
+  decision_write_case(2, "hold write at the decision");
 
   // An MSI-X request of the function in the cycle before the hold, and in
   // the decision cycle
@@ -2114,6 +2244,7 @@ initial begin
   test_scrub_orphaned();
   test_flr_orphaned();
   test_scrub_probe();
+  check_cfg_busy();
   $display("RESULT: %s %0d passed, %0d failed", NAME, npass, nfail);
   if (nfail != 0) $fatal(1, "%0d checks failed", nfail);
   $finish;
