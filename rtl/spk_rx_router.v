@@ -487,19 +487,6 @@ module spk_rx_router #(
   // --------------------------------------------------------------------------
   // Busy vector
   // --------------------------------------------------------------------------
-  // Configuration reads never count
-  wire [SEG_N-1:0] out_read;
-
-  generate
-    for (g = 0; g < SEG_N; g = g + 1) begin : g_out_read
-      // Only the kind is read here
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [HDR_W-1:0] out_seg_hdr = out_hdr_reg[g*HDR_W+:HDR_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign out_read[g] = out_seg_hdr[`SPK_HDR_KIND] == `SPK_KIND_CFGRD;
-    end
-  endgenerate
-
   reg [FUNC_N-1:0] busy;
 
   always @* begin
@@ -508,8 +495,7 @@ module spk_rx_router #(
       if (r1_valid && r1_busy_valid[s]) begin
         busy[r1_busy_func[s*FUNC_W+:FUNC_W]] = 1'b1;
       end
-      if (out_valid_reg && out_sop_reg[s] && !out_read[s] &&
-          out_dest_reg[s*DEST_W+:DEST_W] != `SPK_DEST_CPL) begin
+      if (out_valid_reg && out_sop_reg[s] && out_dest_reg[s*DEST_W+:DEST_W] != `SPK_DEST_CPL) begin
         busy[out_func_reg[s*FUNC_W+:FUNC_W]] = 1'b1;
       end
     end

@@ -285,9 +285,9 @@ module spk_rx_router_in #(
       assign vf_near[g] = vf_borrow ? vf_next : vf_same;
       assign vf_index[g*8+:8] = vf_low;
 
-      // Requests counted as busy while in stage 2. A configuration read is
-      // neither counted nor held, because what it returns and where its
-      // completion goes do not depend on the interface state.
+      // Requests counted as busy while in stage 2. A read that the
+      // configuration space serves is neither counted nor held, because
+      // what it returns does not depend on the interface state.
       wire              is_mem = kind == `SPK_KIND_MRD || kind == `SPK_KIND_MWR;
       wire [       8:0] vf_func = {1'b0, vf_low} + 9'd1;
       wire [FUNC_W-1:0] mem_func = pf_hit[g] ? {FUNC_W{1'b0}} : vf_func[FUNC_W-1:0];

@@ -68,9 +68,7 @@ module spk_rx_router_out #(
 
   localparam HDR_W = `SPK_HDR_W;
   localparam CPLQ_DEPTH = 8;
-  // An entry carries whether its request keeps the function busy, which a
-  // configuration read never does
-  localparam CPLQ_W = 1 + FUNC_W + 128;
+  localparam CPLQ_W = FUNC_W + 128;
   // The parser's three beat registers and stage 1 hold four requests ahead of
   // this queue in the small build, so four entries let the receive path hold
   // a configuration write for each of its 8 non-posted data credits when
@@ -81,19 +79,6 @@ module spk_rx_router_out #(
 
   integer s;
   genvar  g;
-
-  // Configuration reads by segment
-  wire [SEG_N-1:0] seg_read;
-
-  generate
-    for (g = 0; g < SEG_N; g = g + 1) begin : g_read
-      // Only the kind is read here
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [HDR_W-1:0] seg_hdr = r1_hdr[g*HDR_W+:HDR_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign seg_read[g] = seg_hdr[`SPK_HDR_KIND] == `SPK_KIND_CFGRD;
-    end
-  endgenerate
 
   // --------------------------------------------------------------------------
   // Error completions at the request's last beat
@@ -117,7 +102,7 @@ module spk_rx_router_out #(
     for (s = 0; s < SEG_N; s = s + 1) begin
       if (r1_sop[s]) begin
         pend_valid = s2_ur[s];
-        pend_entry = {!seg_read[s], s2_func[s*FUNC_W+:FUNC_W], s2_cpl_hdr[s*128+:128]};
+        pend_entry = {s2_func[s*FUNC_W+:FUNC_W], s2_cpl_hdr[s*128+:128]};
       end
       if (r1_eop[s]) begin
         if (pend_valid && !r1_bad[s]) begin
@@ -161,10 +146,7 @@ module spk_rx_router_out #(
     cplq_hold_data_reg <= cplq_push_data;
   end
 
-  // The busy flag of an entry is read in the queue, not at its head
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [           CPLQ_W-1:0] cplq_head;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [       CPLQ_DEPTH-1:0] cplq_entry_valid;
   wire [CPLQ_DEPTH*CPLQ_W-1:0] cplq_entry_data;
 
@@ -186,7 +168,7 @@ module spk_rx_router_out #(
       .entry_data (cplq_entry_data)
   );
 
-  assign rtr_cpl_tx_func   = cplq_head[128+:FUNC_W];
+  assign rtr_cpl_tx_func   = cplq_head[CPLQ_W-1-:FUNC_W];
   assign rtr_cpl_tx_hdr    = cplq_head[127:0];
   assign rtr_cpl_tx_h4     = 1'b0;
   assign rtr_cpl_tx_len_dw = 11'd0;
@@ -343,16 +325,16 @@ module spk_rx_router_out #(
 
   always @* begin
     busy_now = {FUNC_N{1'b0}};
-    if (pend_valid_reg && pend_entry_reg[CPLQ_W-1]) begin
-      busy_now[pend_entry_reg[128+:FUNC_W]] = 1'b1;
+    if (pend_valid_reg) begin
+      busy_now[pend_entry_reg[CPLQ_W-1-:FUNC_W]] = 1'b1;
     end
     for (s = 0; s < SEG_N; s = s + 1) begin
-      if (cplq_hold_reg[s] && cplq_hold_data_reg[s*CPLQ_W+CPLQ_W-1]) begin
-        busy_now[cplq_hold_data_reg[s*CPLQ_W+128+:FUNC_W]] = 1'b1;
+      if (cplq_hold_reg[s]) begin
+        busy_now[cplq_hold_data_reg[s*CPLQ_W+CPLQ_W-1-:FUNC_W]] = 1'b1;
       end
     end
     for (e = 0; e < CPLQ_DEPTH; e = e + 1) begin
-      if (cplq_entry_valid[e] && cplq_entry_data[e*CPLQ_W+CPLQ_W-1]) begin
+      if (cplq_entry_valid[e]) begin
         busy_now[cplq_entry_data[e*CPLQ_W+128+:FUNC_W]] = 1'b1;
       end
     end

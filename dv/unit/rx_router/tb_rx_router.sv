@@ -801,9 +801,9 @@ module tb_rx_router;
   // Receive hold
   // --------------------------------------------------------------------------
   // The random mix toggles holds of single functions. A request of a held
-  // function must stay at the first stage, while configuration reads of held
-  // functions are still taken. Holds only delay, so the expected routing and
-  // its order are unchanged.
+  // function must stay at the first stage, while reads that the
+  // configuration space serves are still taken. Holds only delay, so the
+  // expected routing and its order are unchanged.
   //
   // In the directed cases a command model raises the hold of case_func in
   // the decision cycle when no request of the function entered the first
@@ -939,7 +939,17 @@ module tb_rx_router;
     if (other_busy != 0) fail($sformatf("%s: other functions busy in %0d cycles", what, other_busy));
     else passed++;
 
-    if (!c.write) begin
+    if (c.poisoned) begin
+      // The configuration space never sees it. It is answered UR under any
+      // state and counts until its completion leaves.
+      if (case_taken == case_arrive && busy_cycles > 0 && busy_last == cpl_taken &&
+          busy_cycles == busy_last - busy_first + 1)
+        passed++;
+      else
+        fail($sformatf("%s: taken %0d cycles late, busy %0d cycles from %0d to %0d, completion %0d",
+                       what, case_taken - case_arrive, busy_cycles, busy_first - case_arrive,
+                       busy_last - case_arrive, cpl_taken - case_arrive));
+    end else if (!c.write) begin
       // A read is neither held nor counted, so the decision is made as planned
       if (case_taken == case_arrive && busy_cycles == 0 && busy_next_cycles == 0 && hold_rose &&
           decided)
@@ -948,15 +958,6 @@ module tb_rx_router;
         fail($sformatf(
              "%s: taken %0d cycles late, busy %0d cycles, busy_next %0d cycles, hold %0d, decided %0d",
              what, case_taken - case_arrive, busy_cycles, busy_next_cycles, hold_rose, decided));
-    end else if (c.poisoned) begin
-      // Answered UR under any state, busy until its completion leaves
-      if (case_taken == case_arrive && busy_cycles > 0 && busy_last == cpl_taken &&
-          busy_cycles == busy_last - busy_first + 1)
-        passed++;
-      else
-        fail($sformatf("%s: taken %0d cycles late, busy %0d cycles from %0d to %0d, completion %0d",
-                       what, case_taken - case_arrive, busy_cycles, busy_first - case_arrive,
-                       busy_last - case_arrive, cpl_taken - case_arrive));
     end else begin
       // A write in the first stage in the cycle before keeps the hold down.
       // Otherwise the decision is made, the write is held in the decision
