@@ -312,7 +312,8 @@ module spk_prove_tx_env #(
   // Each header carries legal Fmt and Type for its queue and a length that
   // matches its payload. Header DW0 bit 15 (reserved) records whether the
   // function was bound when the header was taken, and bit 11 (reserved)
-  // records its stream, so the record travels with the TLP to m_tx.
+  // records its stream, so the record travels with the TLP to m_tx. Bit 9 is
+  // set only in the completions of the configuration port.
   function automatic [9:0] hdr_length(input [127:0] hdr);
     hdr_length = {hdr[17:16], hdr[31:24]};
   endfunction
@@ -336,8 +337,11 @@ module spk_prove_tx_env #(
     assume ((cfg_cpl_tx_hdr[7:0] == 8'h4A) || (cfg_cpl_tx_hdr[7:0] == 8'h0A));
     assume (cfg_cpl_tx_len_dw == ((cfg_cpl_tx_hdr[7:0] == 8'h4A) ? 11'd1 : 11'd0));
     assume (hdr_length(cfg_cpl_tx_hdr) == cfg_cpl_tx_len_dw[9:0]);
+    assume (cfg_cpl_tx_hdr[9]);
     assume (rtr_cpl_tx_hdr[7:0] == 8'h0A);
+    assume (!rtr_cpl_tx_hdr[9]);
     assume (mmio_cpl_tx_hdr[7:0] == 8'h4A);
+    assume (!mmio_cpl_tx_hdr[9]);
     assume ((mmio_cpl_tx_len_dw != 11'd0) && (mmio_cpl_tx_len_dw <= 11'd16));
     assume (hdr_length(mmio_cpl_tx_hdr) == mmio_cpl_tx_len_dw[9:0]);
     if (dma_p_tx_valid && dma_p_tx_ready) begin

@@ -18,12 +18,15 @@ module spk_tx_busy #(
     input wire [FUNC_W-1:0] np_acc_func,
     input wire              cpl_acc_valid,
     input wire [FUNC_W-1:0] cpl_acc_func,
+    input wire              cpl_acc_cfg,
 
     // TLPs dropped or sent
     input wire                    drop_valid,
     input wire [      FUNC_W-1:0] drop_func,
+    input wire                    drop_cfg,
     input wire [       SEG_N-1:0] exit_valid,
     input wire [SEG_N*FUNC_W-1:0] exit_func,
+    input wire [       SEG_N-1:0] exit_cfg,
 
     output wire [FUNC_N-1:0] txq_busy
 );
@@ -34,15 +37,21 @@ module spk_tx_busy #(
 
   reg [BUSY_W-1:0] busy_count_reg[0:FUNC_N-1];
 
+  // Completions of configuration requests are not counted, because their
+  // handling does not depend on the interface state.
+  wire cpl_counted = cpl_acc_valid && !cpl_acc_cfg;
+  wire drop_counted = drop_valid && !drop_cfg;
+  wire [SEG_N-1:0] exit_counted = exit_valid & ~exit_cfg;
+
   generate
     for (g = 0; g < FUNC_N; g = g + 1) begin : g_count
       wire [FUNC_W-1:0] func = g[FUNC_W-1:0];
       wire [       2:0] add = {2'd0, p_acc_valid && (p_acc_func == func)} +
                               {2'd0, np_acc_valid && (np_acc_func == func)} +
-                              {2'd0, cpl_acc_valid && (cpl_acc_func == func)};
-      wire [       2:0] sub = {2'd0, drop_valid && (drop_func == func)} +
-                              {2'd0, exit_valid[0] && (exit_func[0+:FUNC_W] == func)} +
-                              {2'd0, (SEG_N > 1) && exit_valid[SEG_N-1] &&
+                              {2'd0, cpl_counted && (cpl_acc_func == func)};
+      wire [       2:0] sub = {2'd0, drop_counted && (drop_func == func)} +
+                              {2'd0, exit_counted[0] && (exit_func[0+:FUNC_W] == func)} +
+                              {2'd0, (SEG_N > 1) && exit_counted[SEG_N-1] &&
                                      (exit_func[(SEG_N-1)*FUNC_W+:FUNC_W] == func)};
 
       always @(posedge clk) begin

@@ -9,7 +9,7 @@ module spk_tx_output #(
     parameter TAG_W     = 7,
     parameter OUT_DEPTH = 32,
     parameter TAG_GAP   = 4,
-    parameter SIDE_W    = SEG_N * (18 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1,
+    parameter SIDE_W    = SEG_N * (19 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1,
     parameter CHK_W     = SEG_N * (4 + FUNC_W)
 ) (
     input  wire                    clk,
@@ -42,12 +42,13 @@ module spk_tx_output #(
     output wire                    slot_free,
     output wire [       SEG_N-1:0] exit_valid,
     output wire [SEG_N*FUNC_W-1:0] exit_func,
+    output wire [       SEG_N-1:0] exit_cfg,
     output wire [       CHK_W-1:0] out_check,
     output wire                    tag_missing
 );
 
   localparam NDW = DATA_W / 32;
-  localparam SEG_SIDE_W = 18 + 2 * FUNC_W + TAG_W;
+  localparam SEG_SIDE_W = 19 + 2 * FUNC_W + TAG_W;
   localparam OUT_W = 128 + SIDE_W + DATA_W;
   localparam DLY_W = DATA_W + SIDE_W;
   localparam DISC_BIT = 20;
@@ -66,6 +67,7 @@ module spk_tx_output #(
   localparam S_END_FUNC = 10 + FUNC_W + TAG_W;
   localparam S_NP = 10 + 2 * FUNC_W + TAG_W;
   localparam S_LEN = 11 + 2 * FUNC_W + TAG_W;
+  localparam S_END_CFG = 18 + 2 * FUNC_W + TAG_W;
 
   integer                       s;
   integer                       p;
@@ -480,6 +482,7 @@ module spk_tx_output #(
       assign m_tx_eop_ptr[3*g+:3] = oseg[S_PTR+:3];
       assign exit_valid[g] = head_pop && oseg[S_EOP];
       assign exit_func[g*FUNC_W+:FUNC_W] = oseg[S_END_FUNC+:FUNC_W];
+      assign exit_cfg[g] = oseg[S_END_CFG];
       assign out_check[g*(4+FUNC_W)+:4+FUNC_W] = {
         oseg[S_FUNC+:FUNC_W], discard[g], oseg[S_BOUND], oseg[S_STREAM], oseg[S_DATA]
       };

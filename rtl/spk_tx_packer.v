@@ -6,9 +6,9 @@ module spk_tx_packer #(
     parameter SEG_N     = 2,
     parameter FUNC_W    = 6,
     parameter TAG_W     = 7,
-    parameter DESC_W    = 264 + FUNC_W + TAG_W,
+    parameter DESC_W    = 265 + FUNC_W + TAG_W,
     parameter OUT_DEPTH = 32,
-    parameter SIDE_W    = SEG_N * (18 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1
+    parameter SIDE_W    = SEG_N * (19 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1
 ) (
     input  wire                        clk,
     input  wire                        rst,
@@ -46,7 +46,7 @@ module spk_tx_packer #(
   localparam SB_W = $clog2(DATA_W / 8);
   localparam CLASS_NP = 2'd1;
   localparam CLASS_CPL = 2'd2;
-  localparam SEG_SIDE_W = 18 + 2 * FUNC_W + TAG_W;
+  localparam SEG_SIDE_W = 19 + 2 * FUNC_W + TAG_W;
   localparam [SB_W-1:0] SOP_BYTE0 = 8;
   localparam SOP_OFFSET1 = 40 % (DATA_W / 8);
   localparam [SB_W-1:0] SOP_BYTE1 = SOP_OFFSET1[SB_W-1:0];
@@ -71,6 +71,7 @@ module spk_tx_packer #(
   localparam D_FITS = D_POFF + 21;
   localparam D_TAG8 = D_POFF + 22;
   localparam D_ROWS = D_POFF + 23;
+  localparam D_CFG = D_POFF + 27;
 
   integer p;
   integer s;
@@ -238,6 +239,7 @@ module spk_tx_packer #(
   reg  [                 2:0] seg_ptr;
   reg  [          DESC_W-1:0] seg_start_desc;
   reg  [          FUNC_W-1:0] seg_end_func;
+  reg                         seg_end_cfg;
   reg                         seg_stream;
 
   always @* begin
@@ -250,6 +252,7 @@ module spk_tx_packer #(
       seg_ptr        = 3'd0;
       seg_start_desc = a_desc;
       seg_end_func   = a_desc[D_FUNC+:FUNC_W];
+      seg_end_cfg    = a_desc[D_CFG];
       if (a_starts && (a_start_seg == s[0])) begin
         seg_sop = 1'b1;
       end
@@ -264,6 +267,7 @@ module spk_tx_packer #(
           seg_eop      = 1'b1;
           seg_ptr      = b_last[2:0];
           seg_end_func = b_desc[D_FUNC+:FUNC_W];
+          seg_end_cfg  = b_desc[D_CFG];
         end
       end
       seg_stream = seg_sop && seg_start_desc[D_STREAM];
@@ -272,6 +276,7 @@ module spk_tx_packer #(
         sop_byte = (s == 1) ? SOP_BYTE1 : SOP_BYTE0;
       end
       seg_side[s*SEG_SIDE_W+:SEG_SIDE_W] = {
+        seg_end_cfg,
         seg_start_desc[D_LEN+:7],
         seg_start_desc[D_CLASS+:2] == CLASS_NP,
         seg_end_func,

@@ -23,6 +23,7 @@ module spk_tx_queue #(
     input  wire [   SRC_N*FUNC_W-1:0] s_func,
     input  wire [      SRC_N*128-1:0] s_hdr,
     input  wire [          SRC_N-1:0] s_h4,
+    input  wire [          SRC_N-1:0] s_cfg,
     input  wire [       SRC_N*11-1:0] s_len_dw,
     input  wire [   SRC_N*DATA_W-1:0] s_data,
     input  wire [          SRC_N-1:0] s_data_valid,
@@ -35,6 +36,7 @@ module spk_tx_queue #(
     // enqueue events
     output wire                       acc_valid,
     output wire [         FUNC_W-1:0] acc_func,
+    output wire                       acc_cfg,
     output wire                       push_valid,
     // head entry
     output wire                       m_valid,
@@ -45,6 +47,7 @@ module spk_tx_queue #(
     output wire [                6:0] m_len,
     output wire                       m_bound,
     output wire [       STREAM_W-1:0] m_stream,
+    output wire                       m_cfg,
     output wire [          SEQ_W-1:0] m_seq,
     // row commands, in entry order
     input  wire                       cmd_valid,
@@ -60,7 +63,7 @@ module spk_tx_queue #(
   localparam NDW = DATA_W / 32;
   localparam LOG_NDW = $clog2(NDW);
   localparam [7:0] NDW_LESS = NDW[7:0] - 8'd1;
-  localparam REC_W = FUNC_W + 137 + STREAM_W;
+  localparam REC_W = FUNC_W + 138 + STREAM_W;
   localparam ENT_W = REC_W + SEQ_W;
   localparam HDR_AW = $clog2(HDR_DEPTH);
   localparam ROW_AW = $clog2(ROWS);
@@ -80,6 +83,7 @@ module spk_tx_queue #(
   wire [SRC_SLOTS*FUNC_W-1:0] src_func;
   wire [   SRC_SLOTS*128-1:0] src_hdr;
   wire [       SRC_SLOTS-1:0] src_h4;
+  wire [       SRC_SLOTS-1:0] src_cfg;
   wire [    SRC_SLOTS*11-1:0] src_len_dw;
   wire [SRC_SLOTS*DATA_W-1:0] src_data;
   wire [       SRC_SLOTS-1:0] src_data_valid;
@@ -92,6 +96,7 @@ module spk_tx_queue #(
         assign src_func[g*FUNC_W+:FUNC_W]  = s_func[g*FUNC_W+:FUNC_W];
         assign src_hdr[g*128+:128]         = s_hdr[g*128+:128];
         assign src_h4[g]                   = s_h4[g];
+        assign src_cfg[g]                  = s_cfg[g];
         assign src_len_dw[g*11+:11]        = s_len_dw[g*11+:11];
         assign src_data[g*DATA_W+:DATA_W]  = s_data[g*DATA_W+:DATA_W];
         assign src_data_valid[g]           = s_data_valid[g];
@@ -100,6 +105,7 @@ module spk_tx_queue #(
         assign src_func[g*FUNC_W+:FUNC_W]  = {FUNC_W{1'b0}};
         assign src_hdr[g*128+:128]         = 128'd0;
         assign src_h4[g]                   = 1'b0;
+        assign src_cfg[g]                  = 1'b0;
         assign src_len_dw[g*11+:11]        = 11'd0;
         assign src_data[g*DATA_W+:DATA_W]  = {DATA_W{1'b0}};
         assign src_data_valid[g]           = 1'b0;
@@ -133,6 +139,7 @@ module spk_tx_queue #(
   wire [FUNC_W-1:0] pick_func = src_func[pick*FUNC_W+:FUNC_W];
   wire [127:0] pick_hdr = src_hdr[pick*128+:128];
   wire pick_h4 = src_h4[pick];
+  wire pick_cfg = src_cfg[pick];
   // A payload is at most 64 DW, so the upper length bits are not stored.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [10:0] pick_len_dw = src_len_dw[pick*11+:11];
@@ -173,6 +180,7 @@ module spk_tx_queue #(
   wire [3:0] rows_freed;
 
   wire [REC_W-1:0] pick_rec = {
+    pick_cfg,
     if_stream[pick_func*STREAM_W+:STREAM_W],
     if_bound[pick_func],
     pick_len,
@@ -230,6 +238,7 @@ module spk_tx_queue #(
 
   assign acc_valid  = accept;
   assign acc_func   = pick_func;
+  assign acc_cfg    = pick_cfg;
   assign push_valid = accept_now || data_done;
 
   // --------------------------------------------------------------------------
@@ -265,6 +274,7 @@ module spk_tx_queue #(
   assign m_len    = head_ent[FUNC_W+129+:7];
   assign m_bound  = head_ent[FUNC_W+136];
   assign m_stream = head_ent[FUNC_W+137+:STREAM_W];
+  assign m_cfg    = head_ent[FUNC_W+137+STREAM_W];
   assign m_seq    = head_ent[REC_W+:SEQ_W];
 
   // --------------------------------------------------------------------------

@@ -99,6 +99,7 @@ module spk_tx_queues #(
     output wire [         FUNC_W-1:0] np_acc_func,
     output wire                       cpl_acc_valid,
     output wire [         FUNC_W-1:0] cpl_acc_func,
+    output wire                       cpl_acc_cfg,
     // entry handed to the stream stage
     output wire                       take_valid,
     input  wire                       take_ready,
@@ -110,6 +111,7 @@ module spk_tx_queues #(
     output reg                        take_tag_report,
     output reg                        take_bound,
     output reg  [       STREAM_W-1:0] take_stream,
+    output reg                        take_cfg,
     // credit return for TLPs dropped before transmission
     input  wire                       ret_valid,
     input  wire                       ret_hdr,
@@ -147,6 +149,8 @@ module spk_tx_queues #(
   wire [   SEQ_W-1:0] p_seq;
   wire                cpl_push;
   wire                rtr_data_ready;
+  wire                p_acc_cfg;
+  wire                p_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg  [   SEQ_W-1:0] p_pushed_reg;
@@ -178,6 +182,7 @@ module spk_tx_queues #(
   wire [         6:0] cpl_len;
   wire                cpl_bound;
   wire [STREAM_W-1:0] cpl_stream;
+  wire                cpl_cfg;
   wire [   SEQ_W-1:0] cpl_seq;
 
   spk_tx_queue #(
@@ -200,6 +205,7 @@ module spk_tx_queues #(
       .s_func      ({mx_p_tx_func, dma_p_tx_func}),
       .s_hdr       ({mx_p_tx_hdr, dma_p_tx_hdr}),
       .s_h4        ({mx_p_tx_h4, dma_p_tx_h4}),
+      .s_cfg       (2'b00),
       .s_len_dw    ({mx_p_tx_len_dw, dma_p_tx_len_dw}),
       .s_data      ({mx_p_tx_data, dma_p_tx_data}),
       .s_data_valid({mx_p_tx_data_valid, dma_p_tx_data_valid}),
@@ -207,6 +213,7 @@ module spk_tx_queues #(
       .s_data_last ({mx_p_tx_data_last, dma_p_tx_data_last}),
       .acc_valid   (p_acc_valid),
       .acc_func    (p_acc_func),
+      .acc_cfg     (p_acc_cfg),
       .push_valid  (p_push),
       .m_valid     (p_valid),
       .m_ready     (p_ready),
@@ -216,6 +223,7 @@ module spk_tx_queues #(
       .m_len       (p_len),
       .m_bound     (p_bound),
       .m_stream    (p_stream),
+      .m_cfg       (p_cfg),
       .m_seq       (p_seq),
       .cmd_valid   (p_cmd_valid),
       .cmd_ready   (p_cmd_ready),
@@ -278,6 +286,7 @@ module spk_tx_queues #(
       .s_func      ({mx_cpl_tx_func, mmio_cpl_tx_func, rtr_cpl_tx_func, cfg_cpl_tx_func}),
       .s_hdr       ({mx_cpl_tx_hdr, mmio_cpl_tx_hdr, rtr_cpl_tx_hdr, cfg_cpl_tx_hdr}),
       .s_h4        ({mx_cpl_tx_h4, mmio_cpl_tx_h4, rtr_cpl_tx_h4, cfg_cpl_tx_h4}),
+      .s_cfg       (4'b0001),
       .s_len_dw    ({mx_cpl_tx_len_dw, mmio_cpl_tx_len_dw, 11'd0, cfg_cpl_tx_len_dw}),
       .s_data      ({mx_cpl_tx_data, mmio_cpl_tx_data, {DATA_W{1'b0}}, cfg_cpl_tx_data}),
       .s_data_valid({mx_cpl_tx_data_valid, mmio_cpl_tx_data_valid, 1'b0, cfg_cpl_tx_data_valid}),
@@ -286,6 +295,7 @@ module spk_tx_queues #(
       .s_data_last ({mx_cpl_tx_data_last, mmio_cpl_tx_data_last, 1'b0, cfg_cpl_tx_data_last}),
       .acc_valid   (cpl_acc_valid),
       .acc_func    (cpl_acc_func),
+      .acc_cfg     (cpl_acc_cfg),
       .push_valid  (cpl_push),
       .m_valid     (cpl_valid),
       .m_ready     (cpl_ready),
@@ -295,6 +305,7 @@ module spk_tx_queues #(
       .m_len       (cpl_len),
       .m_bound     (cpl_bound),
       .m_stream    (cpl_stream),
+      .m_cfg       (cpl_cfg),
       .m_seq       (cpl_seq),
       .cmd_valid   (cpl_cmd_valid),
       .cmd_ready   (cpl_cmd_ready),
@@ -366,6 +377,7 @@ module spk_tx_queues #(
         take_tag_report = 1'b0;
         take_bound      = p_bound;
         take_stream     = p_stream;
+        take_cfg        = 1'b0;
       end
       CLASS_NP: begin
         take_func       = np_func;
@@ -375,6 +387,7 @@ module spk_tx_queues #(
         take_tag_report = np_tag_report;
         take_bound      = np_bound;
         take_stream     = np_stream;
+        take_cfg        = 1'b0;
       end
       default: begin
         take_func       = cpl_func;
@@ -384,6 +397,7 @@ module spk_tx_queues #(
         take_tag_report = 1'b0;
         take_bound      = cpl_bound;
         take_stream     = cpl_stream;
+        take_cfg        = cpl_cfg;
       end
     endcase
   end

@@ -12,7 +12,7 @@ module spk_tx_stage #(
     parameter KEY_W    = `SPK_KEY_W(`SPK_STREAM_W),
     parameter TAG_W    = `SPK_TAG_W,
     parameter CTR_W    = `SPK_CTR_W,
-    parameter DESC_W   = 264 + FUNC_W + TAG_W
+    parameter DESC_W   = 265 + FUNC_W + TAG_W
 ) (
     input  wire                       clk,
     input  wire                       rst,
@@ -27,6 +27,7 @@ module spk_tx_stage #(
     input  wire                       take_tag_report,
     input  wire                       take_bound,
     input  wire [       STREAM_W-1:0] take_stream,
+    input  wire                       take_cfg,
     // interface and stream state
     input  wire [         FUNC_N-1:0] if_bound,
     input  wire [FUNC_N*STREAM_W-1:0] if_stream,
@@ -65,6 +66,7 @@ module spk_tx_stage #(
     // drops
     output wire                       drop_valid,
     output wire [         FUNC_W-1:0] drop_func,
+    output wire                       drop_cfg,
     output wire                       ret_valid,
     output wire                       ret_hdr,
     output wire [                1:0] ret_class,
@@ -102,6 +104,7 @@ module spk_tx_stage #(
   reg                 b_tag_report_reg;
   reg                 b_bound_reg;
   reg  [STREAM_W-1:0] b_stream_reg;
+  reg                 b_cfg_reg;
   wire                b_done;
 
   assign take_ready = !b_valid_reg || b_done;
@@ -126,6 +129,7 @@ module spk_tx_stage #(
       b_tag_report_reg <= take_tag_report;
       b_bound_reg      <= take_bound;
       b_stream_reg     <= take_stream;
+      b_cfg_reg        <= take_cfg;
     end
   end
 
@@ -267,8 +271,12 @@ module spk_tx_stage #(
     fail_exhausted = 1'b0;
     if (offer_reg) begin
       action = ACT_STREAM;
+    end else if (mismatch && is_request) begin
+      action = ACT_DROP;
+    end else if (mismatch && b_cfg_reg) begin
+      action = ACT_CLEAR;
     end else if (mismatch) begin
-      action = is_request ? ACT_DROP : ACT_CA;
+      action = ACT_CA;
     end else if (is_request && fence_now) begin
       action = ACT_DROP;
     end else if (!b_bound_reg) begin
@@ -375,7 +383,9 @@ module spk_tx_stage #(
   // --------------------------------------------------------------------------
   // Completer abort in clear
   // --------------------------------------------------------------------------
-  // A completion whose binding changed leaves without data and with status CA.
+  // A completion whose binding changed leaves without data and with status CA,
+  // except a completion of a configuration request, which leaves in the clear
+  // as it is.
   wire [127:0] ca_hdr = {
     b_hdr_reg[127:56],
     `SPK_CPL_CA,
@@ -423,11 +433,17 @@ module spk_tx_stage #(
   wire [6:0] out_len = (action == ACT_CA) ? 7'd0 : b_len_reg;
   wire out_h4 = (action == ACT_CA) ? 1'b0 : b_h4_reg;
 
+  // A configuration completion released in the clear is marked unbound, so
+  // that the packer and the output treat it as any clear TLP.
+  wire cfg_release = !offer_reg && mismatch && b_cfg_reg;
+  wire out_bound = b_bound_reg && !cfg_release;
+
   assign desc_valid = b_live && sends && cmd_ok && ((action != ACT_STREAM) || commit);
   assign desc_data = {
+    b_cfg_reg,
     out_rows,
     out_layout,
-    b_bound_reg,
+    out_bound,
     b_hdr_reg[48+:TAG_W],
     is_mrd,
     b_func_reg,
@@ -458,6 +474,7 @@ module spk_tx_stage #(
 
   assign drop_valid = dropped;
   assign drop_func  = b_func_reg;
+  assign drop_cfg   = b_cfg_reg;
   // A completer abort sent without its data gives the data credits back.
   assign ret_valid  = dropped || (b_done && (action == ACT_CA));
   assign ret_hdr    = dropped;

@@ -161,9 +161,9 @@ module spk_tx_stream #(
 );
 
   localparam SEQ_W = 16;
-  localparam DESC_W = 264 + FUNC_W + TAG_W;
+  localparam DESC_W = 265 + FUNC_W + TAG_W;
   localparam DESC_DEPTH = 8;
-  localparam SIDE_W = SEG_N * (18 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1;
+  localparam SIDE_W = SEG_N * (19 + 2 * FUNC_W + TAG_W) + (DATA_W / 32) * 3 + 1;
   localparam CHK_W = SEG_N * (4 + FUNC_W);
 
   // --------------------------------------------------------------------------
@@ -183,6 +183,7 @@ module spk_tx_stream #(
   wire [          FUNC_W-1:0] np_acc_func;
   wire                        cpl_acc_valid;
   wire [          FUNC_W-1:0] cpl_acc_func;
+  wire                        cpl_acc_cfg;
   wire                        take_valid;
   wire                        take_ready;
   wire [                 1:0] take_class;
@@ -193,6 +194,7 @@ module spk_tx_stream #(
   wire                        take_tag_report;
   wire                        take_bound;
   wire [        STREAM_W-1:0] take_stream;
+  wire                        take_cfg;
   wire                        ret_valid;
   wire [                 1:0] drop_ph;
   wire [                 5:0] drop_pd;
@@ -301,6 +303,7 @@ module spk_tx_stream #(
       .np_acc_func           (np_acc_func),
       .cpl_acc_valid         (cpl_acc_valid),
       .cpl_acc_func          (cpl_acc_func),
+      .cpl_acc_cfg           (cpl_acc_cfg),
       .take_valid            (take_valid),
       .take_ready            (take_ready),
       .take_class            (take_class),
@@ -311,6 +314,7 @@ module spk_tx_stream #(
       .take_tag_report       (take_tag_report),
       .take_bound            (take_bound),
       .take_stream           (take_stream),
+      .take_cfg              (take_cfg),
       .ret_valid             (ret_valid),
       .ret_hdr               (ret_hdr),
       .ret_class             (ret_class),
@@ -340,6 +344,7 @@ module spk_tx_stream #(
   wire [DESC_W-1:0] desc_in_data;
   wire              drop_valid;
   wire [FUNC_W-1:0] drop_func;
+  wire              drop_cfg;
   wire              rep_room;
   wire              stage_rep_valid;
   wire [ TAG_W-1:0] stage_rep_tag;
@@ -376,6 +381,7 @@ module spk_tx_stream #(
       .take_tag_report     (take_tag_report),
       .take_bound          (take_bound),
       .take_stream         (take_stream),
+      .take_cfg            (take_cfg),
       .if_bound            (if_bound),
       .if_stream           (if_stream),
       .if_fence            (if_fence),
@@ -408,6 +414,7 @@ module spk_tx_stream #(
       .cmd_rows            (cmd_rows),
       .drop_valid          (drop_valid),
       .drop_func           (drop_func),
+      .drop_cfg            (drop_cfg),
       .ret_valid           (ret_valid),
       .ret_hdr             (ret_hdr),
       .ret_class           (ret_class),
@@ -493,6 +500,7 @@ module spk_tx_stream #(
   wire [       TAG_W-1:0] out_rep_tag;
   wire [       SEG_N-1:0] exit_valid;
   wire [SEG_N*FUNC_W-1:0] exit_func;
+  wire [       SEG_N-1:0] exit_cfg;
 
   spk_tx_output #(
       .DATA_W   (DATA_W),
@@ -529,6 +537,7 @@ module spk_tx_stream #(
       .slot_free         (slot_free),
       .exit_valid        (exit_valid),
       .exit_func         (exit_func),
+      .exit_cfg          (exit_cfg),
       .out_check         (out_check),
       .tag_missing       (tag_missing)
   );
@@ -587,10 +596,13 @@ module spk_tx_stream #(
       .np_acc_func  (np_acc_func),
       .cpl_acc_valid(cpl_acc_valid),
       .cpl_acc_func (cpl_acc_func),
+      .cpl_acc_cfg  (cpl_acc_cfg),
       .drop_valid   (drop_valid),
       .drop_func    (drop_func),
+      .drop_cfg     (drop_cfg),
       .exit_valid   (exit_valid),
       .exit_func    (exit_func),
+      .exit_cfg     (exit_cfg),
       .txq_busy     (txq_busy)
   );
 

@@ -65,6 +65,9 @@ module spk_tx_stream_chk #(
     input wire                        stage_request,
     input wire [          FUNC_W-1:0] stage_func,
     input wire [        STREAM_W-1:0] stage_stream,
+    input wire                        stage_done,
+    input wire                        stage_cfg,
+    input wire [                 1:0] stage_action,
     input wire [          FUNC_N-1:0] if_bound,
     input wire [ FUNC_N*STREAM_W-1:0] if_stream,
     input wire [          FUNC_N-1:0] if_fence,
@@ -91,6 +94,7 @@ module spk_tx_stream_chk #(
 
   localparam KEY_N = 1 << KEY_W;
   localparam CHK_SEG_W = 4 + FUNC_W;
+  localparam ACT_CA = 2'd2;
 
   // --------------------------------------------------------------------------
   // Handshakes
@@ -234,7 +238,9 @@ module spk_tx_stream_chk #(
   // --------------------------------------------------------------------------
   // Each stream TLP leaving carries the counter after the last one of its key,
   // and a clear TLP of a function whose entry was recorded bound is only a
-  // completer abort without data. A counter start begins a new sequence only
+  // completer abort without data. A completion of a configuration request
+  // released in the clear after a binding change is marked unbound by the
+  // stage and is not checked here. A counter start begins a new sequence only
   // after the TLPs that took a counter before it have left, because a load may
   // end while they are still on their way to the port.
   reg     [    CTR_W-1:0] last_ctr_reg[0:KEY_N-1];
@@ -334,6 +340,11 @@ module spk_tx_stream_chk #(
   a_bound_encrypted :
   assert property (@(posedge clk) disable iff (rst) !clear_bound);
 
+  // A completion of a configuration request keeps its data when its binding
+  // changes, so it is never turned into a completer abort.
+  a_cfg_cpl_kept :
+  assert property (@(posedge clk) disable iff (rst) stage_done && stage_cfg |-> stage_action != ACT_CA);
+
   // A stream request first offered while its function is fenced carries the
   // discard bit. Completions use sub-stream 2 and are never discarded.
   reg offered_reg;
@@ -429,6 +440,9 @@ bind spk_tx_stream spk_tx_stream_chk #(
     .stage_request         (stage_request),
     .stage_func            (u_stage.b_func_reg),
     .stage_stream          (u_stage.b_stream_reg),
+    .stage_done            (u_stage.b_done),
+    .stage_cfg             (u_stage.b_cfg_reg),
+    .stage_action          (u_stage.action),
     .if_bound              (if_bound),
     .if_stream             (if_stream),
     .if_fence              (if_fence),
@@ -516,7 +530,7 @@ module spk_tx_output_chk #(
     input wire [SEG_N*FUNC_N-1:0] head_func_hot_reg
 );
 
-  localparam SEG_SIDE_W = 18 + 2 * FUNC_W + TAG_W;
+  localparam SEG_SIDE_W = 19 + 2 * FUNC_W + TAG_W;
   localparam S_SOP = 0;
   localparam S_STREAM = 6;
   localparam S_REQ = 7;
