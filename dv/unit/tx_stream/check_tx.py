@@ -44,6 +44,7 @@ class Run:
         self.cover = ""
         self.reset = None
         self.reset_end = None
+        self.gate = None
         self.tb_errors = []
         self.ended = False
 
@@ -94,6 +95,8 @@ def parse(path):
                 run.reset = int(f[1])
             elif kind == "RESETEND":
                 run.reset_end = int(f[1])
+            elif kind == "GATE":
+                run.gate = int(f[1])
             elif kind == "COVER":
                 run.cover = " ".join(f[1:])
             elif kind == "STAT":
@@ -116,6 +119,32 @@ def binding_at(run, func, cycle):
 def binding_changed_after(run, func, cycle):
     start = binding_at(run, func, cycle)
     return any(when > cycle and (b, s) != start for when, b, s in run.binds[func])
+
+
+def same_binding(first, second):
+    """Bindings match when both are unbound, or bound to one stream."""
+    return first[0] == second[0] and (not first[0] or first[1] == second[1])
+
+
+def gated_outcome(run, entry, accepted):
+    """Outcome fixed by a binding change before the gate cycle.
+
+    No TLP reaches the stream stage before the gate, so a TLP queued under a
+    binding that has changed by then meets the change there. A request is
+    discarded, a configuration completion leaves in the clear as queued, and
+    any other completion leaves as a completer abort without data. Other
+    TLPs give None.
+    """
+    if run.gate is None or accepted >= run.gate:
+        return None
+    func = entry["func"]
+    if any(when > run.gate for when, _, _ in run.binds[func]):
+        return None
+    if same_binding(binding_at(run, func, accepted), binding_at(run, func, run.gate)):
+        return None
+    if entry["src"] in POSTED + (SRC_NP,):
+        return "discard"
+    return "clear" if entry["src"] == SRC_CFG else "abort"
 
 
 def key_valid_at(run, key, cycle):
@@ -199,6 +228,8 @@ def check(run, limits):
     latency_stream = []
     latency_clear = []
     held_over_fence = 0
+    gated = collections.Counter()
+    released = 0
     ksets = collections.defaultdict(list)
     # A reset discards the messages in flight, so the order restarts after it.
     reset_at = run.reset if run.reset is not None else -1
@@ -226,10 +257,31 @@ def check(run, limits):
         accepted = run.acc.get(tlp_id, entry["cycle"])
         rec_bound, rec_stream = binding_at(run, entry["func"], accepted)
         is_cpl = entry["src"] in COMPLETIONS
+        is_cfg = entry["src"] == SRC_CFG
         is_request = not is_cpl
         fence = run.fences.get(entry["func"])
+        outcome = gated_outcome(run, entry, accepted)
         converted = False
+        if outcome == "discard":
+            error(f"TLP {tlp_id}: request left after its binding changed")
+        elif outcome == "clear":
+            if info["stream_tlp"]:
+                error(f"TLP {tlp_id}: configuration completion sent on a stream after its "
+                      f"binding changed")
+            elif (info["hdr"][6] >> 5) != 0:
+                error(f"TLP {tlp_id}: configuration completion without Successful Completion")
+            else:
+                gated[("clear", rec_bound)] += 1
+        elif outcome == "abort":
+            if info["stream_tlp"] or info["hdr"] != ca_form(entry["hdr"]):
+                error(f"TLP {tlp_id}: completion not turned into a completer abort after its "
+                      f"binding changed")
+            else:
+                gated[("abort", rec_bound)] += 1
         if info["hdr"] != entry["hdr"]:
+            if is_cfg:
+                error(f"TLP {tlp_id}: configuration completion header changed")
+                continue
             if is_cpl and info["hdr"] == ca_form(entry["hdr"]):
                 converted = True
                 if not binding_changed_after(run, entry["func"], accepted):
@@ -297,7 +349,9 @@ def check(run, limits):
                 if info["payload"]:
                     error(f"TLP {tlp_id}: completer abort carries data")
             else:
-                if rec_bound:
+                if rec_bound and is_cfg and binding_changed_after(run, entry["func"], accepted):
+                    released += 1
+                elif rec_bound:
                     error(f"TLP {tlp_id}: function {entry['func']} recorded bound but sent clear")
                 if info["payload"] != entry["payload"]:
                     error(f"TLP {tlp_id}: payload differs")
@@ -367,6 +421,8 @@ def check(run, limits):
         elif rec_bound and any(key_invalid_after(run, (rec_stream << 3) | (sub << 1) | k, accepted)
                                for k in (0, 1)):
             reason = "key invalid"
+        if gated_outcome(run, entry, accepted) in ("clear", "abort"):
+            reason = None
         if reason is None:
             error(f"TLP {tlp_id} (source {entry['src']}, function {entry['func']}) lost")
         if entry["src"] == SRC_NP and entry["trep"]:
@@ -431,6 +487,18 @@ def check(run, limits):
     if limits.expect_ca and not any(
             seen[i][2]["hdr"] != run.ins[i]["hdr"] for i in seen):
         error("no completer abort seen")
+    if limits.expect_release:
+        for kind in ("clear", "abort"):
+            for bound in (0, 1):
+                if gated[(kind, bound)] == 0:
+                    error(f"no {kind} completion of a function recorded "
+                          f"{'bound' if bound else 'unbound'} after a binding change")
+    if run.gate is not None:
+        notes.append("after the binding change: " + ", ".join(
+            f"{kind} from {'bound' if bound else 'unbound'} {gated[(kind, bound)]}"
+            for kind in ("clear", "abort") for bound in (0, 1)))
+    if released:
+        notes.append(f"{released} configuration completions recorded bound left clear")
     if run.fences:
         notes.append(f"{held_over_fence} requests offered before the fence limit and taken after")
     notes.append(f"{len(run.ins)} in, {len(run.outs)} out, {len(run.tagdrops)} tag reports")
@@ -449,6 +517,7 @@ def main():
     parser.add_argument("--expect-discard", action="store_true")
     parser.add_argument("--last-once", type=int, default=None)
     parser.add_argument("--expect-ca", action="store_true")
+    parser.add_argument("--expect-release", action="store_true")
     parser.add_argument("--all-sent", action="store_true")
     parser.add_argument("--no-sfail", action="store_true")
     args = parser.parse_args()

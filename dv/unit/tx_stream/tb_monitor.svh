@@ -67,7 +67,7 @@ always @(posedge clk) begin
           int id;
           hoff = (m_tx_data[256*s+:8] == 8'h9E) ? 3 : 0;
           id   = {m_tx_data[256*s+32*(hoff+1)+:8], m_tx_data[256*s+32*(hoff+1)+8+:8]};
-          if (func_of_id.exists(id) && !txq_busy[func_of_id[id]])
+          if (func_of_id.exists(id) && src_of_id[id] != SRC_CFG && !txq_busy[func_of_id[id]])
             fail($sformatf(
                  "monitor: function %0d not busy while its TLP %0d leaves", func_of_id[id], id));
           if (out_open) fail("monitor: start inside a TLP");
@@ -243,6 +243,81 @@ always @(posedge clk) begin
           if (m_tx_data[256*s+96+:8] == 8'h30) cover_msg_stream++;
         end
       end
+    end
+  end
+end
+
+// ----------------------------------------------------------------------------
+// Busy reference
+// ----------------------------------------------------------------------------
+// A function counts as busy from the cycle after one of its TLPs is accepted
+// to the cycle after that TLP's last beat leaves, except the completions from
+// the configuration port, which never count. A function with no counted TLP
+// must never show busy. With +busy_exact, in cases where no TLP is dropped, a
+// function with a counted TLP must show busy too.
+int busy_ref[FUNC_N];
+int cfg_ref[FUNC_N];
+int cfg_in_flight = 0;
+int busy_open_id = 0;
+bit busy_exact = 1'b0;
+int cover_cfg_quiet = 0;
+initial busy_exact = $test$plusargs("busy_exact");
+
+always @(posedge clk) begin
+  if (rst) begin
+    for (int f = 0; f < FUNC_N; f++) begin
+      busy_ref[f] = 0;
+      cfg_ref[f]  = 0;
+    end
+    cfg_in_flight = 0;
+  end else begin
+    // compare with the state after the last edge
+    for (int f = 0; f < FUNC_N; f++) begin
+      if (busy_ref[f] == 0 && txq_busy[f])
+        fail($sformatf("busy: function %0d busy with no counted TLP queued", f));
+      if (busy_exact && busy_ref[f] != 0 && !txq_busy[f])
+        fail($sformatf("busy: function %0d not busy with %0d TLPs queued", f, busy_ref[f]));
+    end
+    for (int f = 0; f < FUNC_N; f++) begin
+      if (cfg_ref[f] > 0 && busy_ref[f] == 0) begin
+        cover_cfg_quiet++;
+        break;
+      end
+    end
+
+    // acceptance
+    for (int s = 0; s < SRC_N; s++) begin
+      if (src_valid[s] && src_ready[s]) begin
+        if (s == SRC_CFG) begin
+          cfg_in_flight++;
+          cfg_ref[src_func[s]]++;
+        end else busy_ref[src_func[s]]++;
+      end
+    end
+
+    // last beats leaving
+    if (m_tx_valid && m_tx_ready) begin
+      for (int s = 0; s < SEG_N; s++) begin
+        if (m_tx_sop[s]) begin
+          int hoff;
+          hoff = (m_tx_data[256*s+:8] == 8'h9E) ? 3 : 0;
+          busy_open_id = {m_tx_data[256*s+32*(hoff+1)+:8], m_tx_data[256*s+32*(hoff+1)+8+:8]};
+        end
+        if (m_tx_eop[s] && src_of_id.exists(busy_open_id)) begin
+          if (src_of_id[busy_open_id] == SRC_CFG) begin
+            cfg_in_flight--;
+            cfg_ref[func_of_id[busy_open_id]]--;
+          end else busy_ref[func_of_id[busy_open_id]]--;
+        end
+      end
+    end
+
+    // The stage drops a configuration completion only on a failed stream,
+    // an invalid key or an exhausted counter, and is watched here so that
+    // the drain sees the end of traffic.
+    if (dut.drop_valid && dut.drop_cfg) begin
+      cfg_in_flight--;
+      cfg_ref[dut.drop_func]--;
     end
   end
 end

@@ -44,7 +44,7 @@ function automatic bit all_idle();
   for (int s = 0; s < SRC_N; s++) begin
     if (pend_q[s].size() > 0 || data_q[s].size() > 0) return 0;
   end
-  return (txq_busy == '0) && !m_tx_valid && !out_open;
+  return (txq_busy == '0) && (cfg_in_flight == 0) && !m_tx_valid && !out_open;
 endfunction
 
 task automatic drain(input int limit);
@@ -291,7 +291,110 @@ task automatic test_mismatch(input int n);
   cplh_limit = 8'd32;
   cpld_limit = 12'd512;
   $fdisplay(log_fd, "NOTE %0d credits released", cyc);
+  $fdisplay(log_fd, "GATE %0d", cyc);
   drain(100000);
+endtask
+
+// ----------------------------------------------------------------------------
+// Completions queued across a binding change
+// ----------------------------------------------------------------------------
+// Credits are held at zero while completions, reads and writes are queued,
+// so the stage sees none of them before the bindings change. At the change
+// functions 1 and 5 are bound, functions 2 and 4 unbound, and function 3
+// moves to another stream. Functions 6 and 7 keep their bindings. The 15
+// completions fit the completion queue, so all are queued before the change.
+task automatic test_cfg_bind();
+  int total = 0;
+  bind_func(2, 1, 1);
+  bind_func(3, 1, 1);
+  bind_func(4, 1, 0);
+  bind_func(6, 1, 0);
+  @(posedge clk);
+  fc_inf = 6'b000000;
+  ph_limit = 0;
+  pd_limit = 0;
+  nph_limit = 0;
+  cplh_limit = 0;
+  cpld_limit = 0;
+  credit_hold = 1;
+  for (int f = 1; f <= 3; f++) begin
+    queue_tlp(make_tlp(SRC_CFG, f, 1, 0, 0));
+    queue_tlp(make_tlp(SRC_MMIO, f, 1 + ($urandom % 16), 0, 0));
+    queue_tlp(make_tlp(SRC_CFG, f, 0, 0, 0));
+    queue_tlp(make_tlp(SRC_NP, f, 0, f % 2, 1));
+    queue_tlp(make_tlp(SRC_P, f, 1 + ($urandom % 16), f % 2, 0));
+    total += 5;
+  end
+  for (int f = 4; f <= 6; f++) begin
+    queue_tlp(make_tlp(SRC_CFG, f, 1, 0, 0));
+    queue_tlp(make_tlp(SRC_MMIO, f, 1 + ($urandom % 16), 0, 0));
+    total += 2;
+  end
+  queue_tlp(make_tlp(SRC_CFG, 7, 1, 0, 0));
+  total += 1;
+  while (in_count < total) @(posedge clk);
+  wait_cycles(20);
+  bind_func(1, 1, 0);
+  bind_func(2, 0, 0);
+  bind_func(3, 1, 2 % STREAM_N);
+  bind_func(4, 0, 0);
+  bind_func(5, 1, 1);
+  wait_cycles(2);
+  credit_hold = 0;
+  ph_limit = 8'd32;
+  pd_limit = 12'd512;
+  nph_limit = 8'd32;
+  cplh_limit = 8'd32;
+  cpld_limit = 12'd512;
+  $fdisplay(log_fd, "GATE %0d", cyc);
+  drain(20000);
+endtask
+
+// ----------------------------------------------------------------------------
+// Busy with configuration completions in flight
+// ----------------------------------------------------------------------------
+// Function 1 is bound and function 2 unbound. Configuration completions of
+// both are queued alone under a slow link, and neither may show busy. Then
+// one TLP of every other source is queued among them, and the function must
+// show busy until that TLP has left.
+task automatic check_quiet(input int cycles);
+  repeat (cycles) begin
+    @(posedge clk);
+    if (txq_busy[1] || txq_busy[2]) fail("cfg_busy: busy with only configuration completions");
+  end
+endtask
+
+task automatic test_cfg_busy();
+  int others[6] = '{SRC_P, SRC_NP, SRC_RTR, SRC_MMIO, SRC_MXP, SRC_MXC};
+  int rises;
+  bind_func(1, 1, 0);
+  @(posedge clk);
+  fc_inf = 6'b111111;
+  ready_pct = 20;
+  gcm_stall = 30;
+  for (int i = 0; i < 24; i++) begin
+    queue_tlp(make_tlp(SRC_CFG, 1 + (i % 2), (i % 3 == 2) ? 0 : 1, 0, 0));
+  end
+  while (pend_q[SRC_CFG].size() > 0 || cfg_in_flight > 0) check_quiet(1);
+  check_quiet(20);
+  for (int f = 1; f <= 2; f++) begin
+    foreach (others[k]) begin
+      for (int i = 0; i < 4; i++) queue_tlp(make_tlp(SRC_CFG, f, 1, 0, 0));
+      queue_tlp(make_tlp(others[k], f, (others[k] == SRC_NP || others[k] == SRC_RTR) ? 0 : 1, 0,
+                         1));
+      for (int i = 0; i < 4; i++) queue_tlp(make_tlp(SRC_CFG, f, 1, 0, 0));
+      rises = 0;
+      while (pend_q[others[k]].size() > 0) @(posedge clk);
+      @(posedge clk);
+      while (busy_ref[f] > 0) begin
+        if (txq_busy[f]) rises++;
+        @(posedge clk);
+      end
+      if (rises == 0)
+        fail($sformatf("cfg_busy: function %0d never busy for a TLP of source %0d", f, others[k]));
+      drain(4000);
+    end
+  end
 endtask
 
 // ----------------------------------------------------------------------------
@@ -557,6 +660,8 @@ initial begin
     "exhaust_b2b": test_exhaust_b2b();
     "fence": test_fence(n);
     "mismatch": test_mismatch(n);
+    "cfg_bind": test_cfg_bind();
+    "cfg_busy": test_cfg_busy();
     "keyinvalid": test_keyinvalid();
     "perf": test_perf(n);
     "latency": test_latency();
@@ -570,10 +675,10 @@ initial begin
   $fdisplay(log_fd, "STAT %0d %0d %0d %0d", first_beat, last_beat, busy_beats, out_count);
   $fdisplay(
       log_fd,
-      "COVER second_start %0d bank_clash %0d counter_bypass %0d exhaust_bypass %0d discard %0d ca %0d drop %0d hold %0d split_tag %0d contend_p %0d contend_cpl %0d mx_stream %0d msg_stream %0d",
+      "COVER second_start %0d bank_clash %0d counter_bypass %0d exhaust_bypass %0d discard %0d ca %0d drop %0d hold %0d split_tag %0d contend_p %0d contend_cpl %0d mx_stream %0d msg_stream %0d cfg_quiet %0d",
       cover_b_start, cover_clash_p, cover_ctr_bypass, cover_exhaust_bypass, cover_discard,
       cover_ca, cover_drop, cover_hold, cover_split_tag, cover_contend_p, cover_contend_cpl,
-      cover_mx_stream, cover_msg_stream);
+      cover_mx_stream, cover_msg_stream, cover_cfg_quiet);
   $fdisplay(log_fd, "END %0d %0d", cyc, errors);
   $fclose(log_fd);
   $display("tb_tx_stream: %s seed %0d, %0d TLPs in, %0d out, %0d testbench errors", test_name,

@@ -60,8 +60,9 @@ function automatic tlp_t make_tlp(input int src, input int func, input int len, 
       t.h4 = 0;
       b[6] = 8'h20;
     end
+    // completions with data, or a configuration write completion
     default: begin
-      b[0] = 8'h4A;
+      b[0] = (len == 0) ? 8'h0A : 8'h4A;
       t.h4 = 0;
       b[6] = 8'h00 | (b[6] & 8'h0F);
     end
