@@ -356,7 +356,7 @@ task automatic steady_case(input int command, input int pattern, input int perio
   longint due, apb_at, write_at, end_at, origin, length, base_at, stopped_at;
   logic [31:0] status;
   bit ended, in_time, in_bound, failed;
-  string name, outcome, verdict;
+  string name, outcome, since, verdict;
 
   if (steady_broken) return;
   op = sweep_opcode(command);
@@ -416,10 +416,12 @@ task automatic steady_case(input int command, input int pattern, input int perio
   took = int'(end_at - write_at);
   past = int'(end_at - origin);
   in_bound = in_time && past <= STEADY_END_BOUND;
+  if (!in_time) since = $sformatf("no end within %0d cycles of the CMD write", STEADY_END_LIMIT);
+  else if (origin == write_at) since = $sformatf("ended %0d cycles after the CMD write", took);
+  else since = $sformatf("ended %0d cycles after the CMD write and %0d after the scrub", took,
+                         past);
   named_check($sformatf("%s-end", test_name), in_bound,
-              $sformatf("STEADY %s: ended %0d cycles after the CMD write, %0d after %s, limit %0d",
-                        name, took, past, origin == write_at ? "it" : "the scrub",
-                        STEADY_END_BOUND));
+              $sformatf("STEADY %s: %s, limit %0d", name, since, STEADY_END_BOUND));
   outcome = !ended ? $sformatf("no end by %0d", STEADY_END_LIMIT) :
       !in_time ? $sformatf("no end by %0d, ended after the reads stopped", STEADY_END_LIMIT) :
       origin == write_at ? $sformatf("ended at %0d", took) :
@@ -476,7 +478,8 @@ task automatic steady_case(input int command, input int pattern, input int perio
   if (in_time && took > steady_longest[command][pattern]) steady_longest[command][pattern] = took;
   if (in_time && past > steady_longest_bound[command][pattern])
     steady_longest_bound[command][pattern] = past;
-  verdict = failed ? ", FAILED" : "";
+  verdict = "";
+  if (failed) verdict = ", FAILED";
   $display("STEADY %s: %s, %0d reads, s_rx refused %0d (at%s) against %0d with no command, IF_STATUS %s%s",
            name, outcome, size, stall, steady_cycles(write_at, end_at), base,
            py($sformatf("if_status %0d", STEADY_FUNC)), verdict);
