@@ -18,9 +18,15 @@ localparam int STEADY_SAMPLE_GAP  = 160;
 localparam int STEADY_AROUND      = 2;
 localparam int STEADY_PAIR_LOW    = 39;
 localparam int STEADY_PAIR_HIGH   = 41;
-localparam int STEADY_FAST_LOW    = 4;
-localparam int STEADY_FAST_HIGH   = 8;
 localparam int STEADY_OUTSTANDING = 16;
+
+// The fast pattern reads VF 2 after gaps of 4 to 8 cycles in turn, 5 reads
+// in 30 cycles. Reads every 4 cycles would keep up with the configuration
+// space only at its full rate, so its queue would fill and hold s_rx, and
+// the stall would no longer repeat from one period to the next.
+localparam int STEADY_FAST_READS  = 5;
+localparam int STEADY_FAST_PERIOD = 30;
+localparam int STEADY_FAST_PHASES = 10;
 
 // End of a command, the first cycle with irq high. Configuration reads never
 // make a function busy, so VF 2 stays quiescent under every pattern. LOCK
@@ -52,7 +58,20 @@ function automatic string steady_pattern_name(input int pattern);
 endfunction
 
 function automatic int steady_size(input int pattern);
-  return pattern == STEADY_PAIR || pattern == STEADY_BEHIND ? 2 : 1;
+  case (pattern)
+    STEADY_SINGLE: return 1;
+    STEADY_FAST: return STEADY_FAST_READS;
+    default: return 2;
+  endcase
+endfunction
+
+// Cycle of read index from the start of its instance
+function automatic int steady_offset(input int pattern, input int index);
+  int offset;
+  offset = 0;
+  if (pattern == STEADY_FAST)
+    for (int i = 0; i < index; i++) offset += 4 + i;
+  return offset;
 endfunction
 
 function automatic int steady_target(input int pattern, input int index);
@@ -69,13 +88,15 @@ endfunction
 // Host reads
 // ----------------------------------------------------------------------------
 // Every period the host puts the reads of one instance of the pattern at the
-// head of the link queue, ahead of the stream completions of function 1. The
-// fast reads skip an instance while 16 reads await their completions.
+// head of the link queue, ahead of the stream completions of function 1,
+// those due in the same cycle in one go. A fast read is skipped while 16
+// reads await their completions.
 bit steady_on = 0;
 int steady_pattern = STEADY_SINGLE;
 int steady_period = 40;
 longint steady_due = 0;
 longint steady_first_due = 0;
+int steady_index = 0;
 int steady_instances = 0;
 int steady_skipped = 0;
 int steady_pending = 0;
@@ -90,18 +111,19 @@ function automatic int steady_unanswered();
   return steady_pushed[0] + steady_pushed[1] - steady_cpls[0] - steady_cpls[1];
 endfunction
 
-function automatic void steady_push_instance();
+function automatic void steady_push_due();
   rx_item items[$];
   rx_item item;
   string answer;
   int func;
-  steady_instances++;
-  if (steady_pattern == STEADY_FAST && steady_unanswered() >= STEADY_OUTSTANDING) begin
-    steady_skipped++;
-    return;
-  end
-  for (int i = 0; i < steady_size(steady_pattern); i++) begin
-    func = steady_target(steady_pattern, i);
+  while (steady_index < steady_size(steady_pattern)
+         && longint'(cycle) >= steady_due + steady_offset(steady_pattern, steady_index)) begin
+    func = steady_target(steady_pattern, steady_index);
+    steady_index++;
+    if (steady_pattern == STEADY_FAST && steady_unanswered() >= STEADY_OUTSTANDING) begin
+      steady_skipped++;
+      continue;
+    end
     answer = py($sformatf("cfg_rd %0d 0", func));
     if (answer == "error") continue;
     item = new(answer);
@@ -110,13 +132,15 @@ function automatic void steady_push_instance();
     steady_pending++;
   end
   for (int i = items.size() - 1; i >= 0; i--) u_link.queue.push_front(items[i]);
+  if (steady_index == steady_size(steady_pattern)) begin
+    steady_index = 0;
+    steady_instances++;
+    steady_due += steady_period;
+  end
 endfunction
 
 always @(negedge clk) begin
-  if (steady_on && !rst && !link_reset && longint'(cycle) >= steady_due) begin
-    steady_push_instance();
-    steady_due += steady_period;
-  end
+  if (steady_on && !rst && !link_reset) steady_push_due();
 end
 
 // ----------------------------------------------------------------------------
@@ -224,6 +248,7 @@ task automatic steady_start(input int pattern, input int period);
   @(negedge clk);
   steady_pattern = pattern;
   steady_period = period;
+  steady_index = 0;
   steady_instances = 0;
   steady_skipped = 0;
   steady_due = longint'(cycle) + 1;
@@ -340,8 +365,9 @@ bit steady_broken = 0;
 
 // Offset of the CMD write from the instance put on the link: with the reads,
 // half a period later, and 4 cycles before the next instance. Fast reads
-// take the first two only.
-function automatic int steady_phase(input int index, input int period);
+// take every third cycle of their period.
+function automatic int steady_phase(input int pattern, input int index, input int period);
+  if (pattern == STEADY_FAST) return 3 * index;
   case (index)
     0: return 0;
     1: return period / 2;
@@ -360,7 +386,7 @@ task automatic steady_case(input int command, input int pattern, input int perio
 
   if (steady_broken) return;
   op = sweep_opcode(command);
-  phase = steady_phase(phase_index, period);
+  phase = steady_phase(pattern, phase_index, period);
   name = $sformatf("%s, %s every %0d cycles, segment %0d", sweep_command_name(command),
                    steady_pattern_name(pattern), period, seg);
 
@@ -380,7 +406,6 @@ task automatic steady_case(input int command, input int pattern, input int perio
   // earlier instances may still wait on the link as the CMD write starts.
   steady_start(pattern, period);
   target = STEADY_WARM + STEADY_WARM % 2;
-  if (pattern == STEADY_FAST) target = 2 * (64 / period / 2 + 1);
   due = steady_due_of(target);
   apb_at = due + phase - perf_apb_cycles;
   while (longint'(cycle) < apb_at) @(negedge clk);
@@ -492,8 +517,9 @@ endtask
 // with 64-byte stream completions, so s_rx carries a beat in every cycle. VF 2
 // is the function under command and VF 3 is unlocked. One read goes every
 // period from 2 below to 2 above its round trip, the two-read patterns every
-// 39, 40 and 41 cycles, and fast reads every 4 to 8 cycles. +hold_steady_commands
-// and +hold_steady_patterns take bit masks, for diagnosis only.
+// 39, 40 and 41 cycles, and fast reads every 4 to 8 cycles.
+// +hold_steady_commands and +hold_steady_patterns take bit masks, for
+// diagnosis only.
 task automatic test_hold_steady();
   int commands, patterns, refused, idle, low, high, phases;
   int period_low[STEADY_PATTERNS], period_high[STEADY_PATTERNS];
@@ -549,8 +575,8 @@ task automatic test_hold_steady();
   period_high[STEADY_PAIR] = STEADY_PAIR_HIGH;
   period_low[STEADY_BEHIND] = STEADY_PAIR_LOW;
   period_high[STEADY_BEHIND] = STEADY_PAIR_HIGH;
-  period_low[STEADY_FAST] = STEADY_FAST_LOW;
-  period_high[STEADY_FAST] = STEADY_FAST_HIGH;
+  period_low[STEADY_FAST] = STEADY_FAST_PERIOD;
+  period_high[STEADY_FAST] = STEADY_FAST_PERIOD;
   for (int command = 0; command < STEADY_COMMANDS; command++) begin
     if (!commands[command]) continue;
     period_low[STEADY_SINGLE] = steady_trip[steady_protection(command)][STEADY_SINGLE]
@@ -562,7 +588,7 @@ task automatic test_hold_steady();
       steady_worst_at[command][pattern] = "";
       low = period_low[pattern];
       high = period_high[pattern];
-      phases = pattern == STEADY_FAST ? 2 : 3;
+      phases = pattern == STEADY_FAST ? STEADY_FAST_PHASES : 3;
       // The first read after the CMD write takes each segment in turn, so
       // every offset meets both segments over two periods
       for (int period = low; period <= high; period++)
