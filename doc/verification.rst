@@ -477,11 +477,13 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   completion of VF 2 at ``m_tx``, is measured first in CONFIG_UNLOCKED and in
   RUN. One read runs every period from 2 cycles below to 2 above its round
   trip, and both two-read patterns every 39, 40 and 41 cycles. The fast
-  pattern reads VF 2 every 4 to 8 cycles and skips a read while 16 await
-  their completions. The CMD write of LOCK, STOP, UNLOCK from CONFIG_LOCKED
-  or UNLOCK from ERROR entered by FAIL is placed with the reads, half a
-  period after them and, except for the fast pattern, 4 cycles before the
-  next ones. Reads of earlier periods may still wait on the link then. In
+  pattern reads VF 2 after gaps of 4, 5, 6, 7 and 8 cycles in turn, five
+  reads every 30 cycles, and skips a read while 16 await their completions.
+  The CMD write of LOCK, STOP, UNLOCK from CONFIG_LOCKED or UNLOCK from
+  ERROR entered by FAIL is placed with the reads, half a period after them
+  and 4 cycles before the next ones, and for the fast pattern at every third
+  cycle of its period. Reads of earlier periods may still wait on the link
+  then. In
   the large build the first read after the write falls in each segment in
   turn. VF 2 has no other traffic, so it stays quiescent under every
   pattern. The end of the command is the rise of ``irq``. LOCK must end
