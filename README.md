@@ -470,12 +470,10 @@ Weaknesses found by tests, probes or reading the design:
   flag of a completion lookup undriven in its harness, and the proof script
   fixes such inputs before it frees the rest, so the proof does not explore
   poisoned completions. Poisoned completions are covered by simulation only.
-- LOCK can be delayed without bound by traffic of its own function that
-  keeps it from being quiescent for 4 cycles in a row (section 6.2), and so
-  can STOP and UNLOCK. test-top-hold-steady shows it with reads of the VF at
-  a period shorter than their round trip plus 4 cycles: its results
-  top-hold-steady-end-busy and top-hold-steady-small-end-busy fail and are
-  listed in `dv/known_failures.txt`.
+- LOCK, STOP and UNLOCK wait while host memory requests or configuration
+  writes of their own function keep it busy (section 6.2), so such requests
+  at a period shorter than their round trip plus 4 cycles delay the command
+  without bound. Configuration reads of the function never delay it.
 - An `s_msix` request of the function taken in the decision cycle of LOCK,
   STOP or UNLOCK, a DOE interrupt of the PF raised in it, or a register reset
   that becomes due in the cycle before it, spoils the decision after the
