@@ -476,8 +476,10 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   from 1 cycle before to 4 cycles after the fall of ``scrub_ack``, whose
   timing the accelerator holds onto the grid of completion starts, and after
   the end. The read's beat carries data, so each event keeps the
-  specification's limit of 2 idle beats. For each command, a read must meet
-  the old state and the read taken one cycle later the new one.
+  specification's limit of 2 idle beats. A read taken after the command's
+  end must meet the new state. Where the completions of earlier reads flip
+  from the old state to the new is free (specification section 10.3) and
+  is only reported.
 - top-np-drain sends MMIO reads of every length from 1
   to 1,024 DW, trimmed by their byte enables, and reads with no enabled byte,
   then 19,200 more non-posted TLPs, of which one in eight is a short read and

@@ -639,15 +639,16 @@ task automatic test_perf_events(input int rounds, input int writes, input int re
                   u_link.rx_sent - sent_before, 2 * reads, perf_reads));
   check(perf_events == 3 * rounds, $sformatf("%0d events of %0d", perf_events, 3 * rounds));
 
-  // Each command needs a read at its CMD write, one after its end, and one
-  // that met the new state a cycle after a read that met the old state. That
-  // read met the decision.
+  // Each command needs a read at its CMD write and one after its end. A read
+  // is never held, and where its completion goes is free while the binding
+  // changes under it (section 10.3), so the cycle in which the completions
+  // flip from the old state to the new is only reported.
   for (int i = 0; i < 2; i++) begin
-    $display("PERF %s reads: %0d at the CMD write, %0d after the end, %0d at the decision",
+    $display("PERF %s reads: %0d at the CMD write, %0d after the end, %0d flips to the new state",
              i == 0 ? "LOCK" : "UNLOCK", first[i], after_end[i], flips[i]);
-    check(first[i] != 0 && after_end[i] != 0 && flips[i] != 0,
-          $sformatf("%s reads: %0d at the CMD write, %0d after the end, %0d at the decision",
-                    i == 0 ? "LOCK" : "UNLOCK", first[i], after_end[i], flips[i]));
+    check(first[i] != 0 && after_end[i] != 0,
+          $sformatf("%s reads: %0d at the CMD write, %0d after the end", i == 0 ? "LOCK" : "UNLOCK",
+                    first[i], after_end[i]));
   end
   perf_report("m_tx under events", PERF_TX, 0);
   perf_report("s_rx under events", PERF_RX, 0);
