@@ -481,8 +481,8 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   reads every 30 cycles, and skips a read while 16 await their completions.
   The CMD write of LOCK, STOP, UNLOCK from CONFIG_LOCKED or UNLOCK from
   ERROR entered by FAIL is placed with the reads, half a period after them
-  and 4 cycles before the next ones, and for the fast pattern at every third
-  cycle of its period. Reads of earlier periods may still wait on the link
+  and 2, 4 and 6 cycles before the next ones, and for the fast pattern at
+  every third cycle of its period. Reads of earlier periods may still wait on the link
   then. In
   the large build the first read after the write falls in each segment in
   turn. VF 2 has no other traffic, so it stays quiescent under every

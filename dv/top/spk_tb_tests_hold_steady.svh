@@ -27,6 +27,7 @@ localparam int STEADY_OUTSTANDING = 16;
 localparam int STEADY_FAST_READS  = 5;
 localparam int STEADY_FAST_PERIOD = 30;
 localparam int STEADY_FAST_PHASES = 10;
+localparam int STEADY_PHASES      = 5;
 
 // End of a command, the first cycle with irq high. Configuration reads never
 // make a function busy, so VF 2 stays quiescent under every pattern. LOCK
@@ -364,14 +365,15 @@ int steady_trip[2][STEADY_PATTERNS];
 bit steady_broken = 0;
 
 // Offset of the CMD write from the instance put on the link: with the reads,
-// half a period later, and 4 cycles before the next instance. Fast reads
-// take every third cycle of their period.
+// half a period later, and 2, 4 and 6 cycles before the next instance, whose
+// reads then meet the decision. Fast reads take every third cycle of their
+// period.
 function automatic int steady_phase(input int pattern, input int index, input int period);
   if (pattern == STEADY_FAST) return 3 * index;
   case (index)
     0: return 0;
     1: return period / 2;
-    default: return period - 4;
+    default: return period - 2 * (index - 1);
   endcase
 endfunction
 
@@ -588,7 +590,7 @@ task automatic test_hold_steady();
       steady_worst_at[command][pattern] = "";
       low = period_low[pattern];
       high = period_high[pattern];
-      phases = pattern == STEADY_FAST ? STEADY_FAST_PHASES : 3;
+      phases = pattern == STEADY_FAST ? STEADY_FAST_PHASES : STEADY_PHASES;
       // The first read after the CMD write takes each segment in turn, so
       // every offset meets both segments over two periods
       for (int period = low; period <= high; period++)
