@@ -748,6 +748,7 @@ module tb;
   `include "spk_tb_tests_hold_msix.svh"
   `include "spk_tb_tests_lock_busy.svh"
   `include "spk_tb_tests_hold_steady.svh"
+  `include "spk_tb_tests_cfg_bind.svh"
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -780,6 +781,7 @@ module tb;
   localparam int GROUP_HOLD_MSIX = 21;
   localparam int GROUP_LOCK_BUSY = 22;
   localparam int GROUP_HOLD_STEADY = 23;
+  localparam int GROUP_CFG_BIND = 24;
 
   function automatic int group_of(input string name);
     if (is_rx_test(name)) return GROUP_RX;
@@ -794,6 +796,7 @@ module tb;
     if (hold_msix_test(name)) return GROUP_HOLD_MSIX;
     if (lock_busy_test(name)) return GROUP_LOCK_BUSY;
     if (hold_steady_test(name)) return GROUP_HOLD_STEADY;
+    if (cfg_bind_test(name)) return GROUP_CFG_BIND;
     case (name)
       "top-enum", "top-enum-sim", "top-mmio-clear", "top-mmio-small", "top-dma-clear",
           "top-stream", "top-stream-small", "top-stream-sim", "top-lock-drain", "top-forge":
@@ -970,6 +973,10 @@ module tb;
       GROUP_HOLD_STEADY:
         fork
           run_test_hold_steady(test_name);
+        join
+      GROUP_CFG_BIND:
+        fork
+          run_test_cfg_bind(test_name);
         join
       // The other fence tests, and any name that no group takes
       default:

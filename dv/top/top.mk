@@ -27,7 +27,8 @@ TOP_TB_DEPS  += $(TOP_DIR)/spk_tb_tests_msix.svh $(TOP_DIR)/spk_tb_tests_rx.svh 
                 $(TOP_DIR)/spk_tb_tests_aer_write.svh $(TOP_DIR)/spk_tb_tests_hold.svh \
                 $(TOP_DIR)/spk_tb_tests_hold_sweep.svh $(TOP_DIR)/spk_tb_tests_hold_msix.svh \
                 $(TOP_DIR)/spk_tb_tests_lock_busy.svh \
-                $(TOP_DIR)/spk_tb_tests_hold_steady.svh
+                $(TOP_DIR)/spk_tb_tests_hold_steady.svh \
+                $(TOP_DIR)/spk_tb_tests_cfg_bind.svh
 TOP_TB_FILES += dv/checkers/spk_top_cover.sv
 TOP_TB_DEPS  += dv/checkers/spk_top_cover.sv $(TOP_DIR)/top_coverage.vlt
 
@@ -316,6 +317,15 @@ TOP_CASES += \
 TOP_CASES += \
     top-hold-steady:large:117:1000000 \
     top-hold-steady-small:small:118:1000000
+
+# LOCK, UNLOCK and STOP of VF 2, and STREAM_OFF of its stream with VF 2 in
+# ERROR, while the host reads VF 2 every 3 to 8 cycles with up to 16 reads
+# open, with function 1 idle and at full rate in both directions. Every read
+# must be answered once with its data and Successful Completion, and LOCK
+# must end within 32 cycles of the CMD write.
+TOP_CASES += \
+    top-cfg-bind:large:119:120000 \
+    top-cfg-bind-small:small:120:120000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
