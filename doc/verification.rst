@@ -175,6 +175,10 @@ top-hold-steady, top-hold-steady-small         LOCK, STOP and UNLOCK of a VF tha
                                                steady rate near the round trip of a read, under
                                                completions at full rate, the stall of ``s_rx`` against
                                                the same reads without the command, and the command's end
+top-cfg-bind, top-cfg-bind-small               Configuration reads and writes of a VF every few cycles
+                                               across LOCK, UNLOCK, STOP and STREAM_OFF of its stream,
+                                               with and without full traffic of another function, each
+                                               request answered once with its data and protection
 top-stream-frame, top-stream-frame-small       Stream writes whose frame is shorter or longer than their
                                                Length, then the next write of the sub-stream
 top-rx-latency, top-rx-latency-small           Receive release latency at every payload size and start
@@ -470,6 +474,27 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   top-hold-steady-end. The model checks
   the data and protection of every completion, the command's status and
   IF_STATUS, and every read must be answered once.
+- top-cfg-bind has the host read the configuration space of VF 2 at a
+  steady rate while firmware changes its binding. A CfgRd0 of one of eleven
+  registers whose values the model holds (from register 0 to the AER
+  header) is sent every 3 to 8 cycles, at a fixed gap or drawn anew for each
+  read, with at most 16 awaiting their completions, from 40 cycles before
+  the CMD write to 48 cycles after the command's end. Function 1 runs on
+  stream 0 and is either idle or keeps ``s_rx`` full of stream completions
+  and ``m_tx`` busy with its DMA writes, which the completions of VF 2 may
+  not pass. Under the reads VF 2 is locked and unlocked from CONFIG_LOCKED,
+  and stopped from RUN, on stream 0. LOCK must end within 32 cycles of the
+  CMD write, and IF_STATUS and the snapshot are checked after it. LOCK is
+  also run with an allowed CfgWr of DEVCTL every 20 to 40 cycles, after
+  which DEVCTL must hold the last value written. Last, VF 2 runs alone on
+  stream 1 and is sent to ERROR by FAIL, and STREAM_OFF of stream 1 and
+  UNLOCK from ERROR are run under the reads. Every request must be answered
+  exactly once with Successful Completion, a read with the model's data,
+  and never as CA. A completion that leaves by the CMD write must have the
+  old protection, and that of a request taken after the end the new one.
+  Between the two either is accepted. A command that has not ended 256
+  cycles (LOCK) or 600 cycles (the others) after its CMD write fails its
+  case, and the reads are stopped so that it can end and the run go on.
 - top-perf-events also sends a CfgRd0 of the spare function during each LOCK
   and UNLOCK. LOCK reads are taken 0 to 6 cycles after the CMD write and 2
   cycles after the latest end seen. UNLOCK reads are taken at the CMD write,
