@@ -51,11 +51,17 @@ function automatic string bind_kind_name(input int kind);
 endfunction
 
 function automatic string bind_mode_name(input int gap_mode);
-  return gap_mode == BIND_RANDOM_GAP ? "3 to 8" : $sformatf("%0d", gap_mode);
+  string text;
+  if (gap_mode == BIND_RANDOM_GAP) text = "3 to 8";
+  else text = $sformatf("%0d", gap_mode);
+  return text;
 endfunction
 
 function automatic string bind_prot_name(input int stream);
-  return stream < 0 ? "clear" : $sformatf("stream %0d", stream);
+  string text;
+  if (stream < 0) text = "clear";
+  else text = $sformatf("stream %0d", stream);
+  return text;
 endfunction
 
 // Registers of a VF whose values the model holds, read in turn
@@ -210,7 +216,6 @@ int bind_cpl_new = 0;
 int bind_free_clear = 0;
 int bind_free_stream = 0;
 int bind_aborts = 0;
-int bind_bad = 0;
 longint bind_rx_beats = 0;
 longint bind_tx_beats = 0;
 longint bind_beats_from = 0;
@@ -220,7 +225,7 @@ function automatic void bind_completion(input int seg, input bit on_stream);
   logic [7:0] fmt_type;
   logic [31:0] data;
   bit write, ok;
-  string what;
+  string what, kind, expected_kind;
 
   base = 256 * seg + (on_stream ? 96 : 0);
   fmt_type = m_tx_data[base+:8];
@@ -232,14 +237,20 @@ function automatic void bind_completion(input int seg, input bit on_stream);
   protection = stream;
 
   if (!bind_value.exists(tag)) begin
-    bind_bad++;
     check(0, $sformatf("completion of VF %0d with tag %02x at m_tx, %s, that no request awaits",
                        BIND_FUNC, tag, bind_prot_name(protection)));
     return;
   end
   write = bind_write[tag];
-  what = $sformatf("%s of VF %0d register %03x, tag %02x, taken at %0d", write ? "CfgWr" : "CfgRd",
-                   BIND_FUNC, bind_register[tag], tag, bind_taken_at[tag]);
+  if (write) begin
+    kind = "CfgWr";
+    expected_kind = "Cpl";
+  end else begin
+    kind = "CfgRd";
+    expected_kind = "CplD of 1 DW";
+  end
+  what = $sformatf("%s of VF %0d register %03x, tag %02x, taken at %0d", kind, BIND_FUNC,
+                   bind_register[tag], tag, bind_taken_at[tag]);
   check(bind_taken_at[tag] >= 0, $sformatf("%s: completion before the request was taken", what));
 
   // Successful Completion, with its data for a read
@@ -247,7 +258,7 @@ function automatic void bind_completion(input int seg, input bit on_stream);
   ok = status == 0 && fmt_type == (write ? 8'h0A : 8'h4A) && (write || length == 1);
   check(ok, $sformatf("%s: completion type %02x status %0d length %0d, %s, expected %s with Successful Completion",
                       what, fmt_type, status, length, bind_prot_name(protection),
-                      write ? "Cpl" : "CplD of 1 DW"));
+                      expected_kind));
   if (ok && !write && !on_stream)
     check(((data ^ bind_value[tag]) & bind_mask[tag]) == 0,
           $sformatf("%s: data %08x, expected %08x", what, data, bind_value[tag]));
@@ -264,7 +275,6 @@ function automatic void bind_completion(input int seg, input bit on_stream);
     if (protection < 0) bind_free_clear++;
     else bind_free_stream++;
   end
-  if (protection != expected) bind_bad++;
   check(protection == expected,
         $sformatf("%s: completion first beat at %0d %s, expected %s (CMD write %0d, end %0d)",
                   what, cycle, bind_prot_name(protection), bind_prot_name(expected),
@@ -392,9 +402,10 @@ task automatic bind_case(input int kind, input int op, input int stream, input i
 
   result = -1;
   if (bind_broken) return;
-  name = $sformatf("%s, reads every %s%s, %s", bind_kind_name(kind), bind_mode_name(gap_mode),
-                   writes ? " and CfgWr every 20 to 40" : "",
-                   traffic ? "function 1 at full rate" : "no other traffic");
+  name = $sformatf("%s, reads every %s", bind_kind_name(kind), bind_mode_name(gap_mode));
+  if (writes) name = {name, " and CfgWr every 20 to 40"};
+  if (traffic) name = {name, ", function 1 at full rate"};
+  else name = {name, ", no other traffic"};
   failures_before = bind_failures();
 
   // irq rises at the end of this command only
@@ -411,7 +422,6 @@ task automatic bind_case(input int kind, input int op, input int stream, input i
   bind_free_clear = 0;
   bind_free_stream = 0;
   bind_aborts = 0;
-  bind_bad = 0;
   bind_reads_sent = 0;
   bind_reads_done = 0;
   bind_writes_sent = 0;
