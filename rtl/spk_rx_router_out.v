@@ -338,8 +338,9 @@ module spk_rx_router_out #(
         busy_now[cplq_entry_data[e*CPLQ_W+128+:FUNC_W]] = 1'b1;
       end
     end
+    // The top bit of a request entry marks a write
     for (e = 0; e < CFGQ_DEPTH; e = e + 1) begin
-      if (cfgq_entry_valid[e]) begin
+      if (cfgq_entry_valid[e] && cfgq_entry_data[e*CFGQ_W+CFGQ_W-1]) begin
         busy_now[cfgq_entry_data[e*CFGQ_W+CFGQ_W-1-1-:FUNC_W]] = 1'b1;
       end
     end
