@@ -492,7 +492,10 @@ The receive sweeps and the full-rate test are shaped by the rules below.
   exactly once with Successful Completion, a read with the model's data,
   and never as CA. A completion that leaves by the CMD write must have the
   old protection, and that of a request taken after the end the new one.
-  Between the two either is accepted. A command that has not ended 256
+  Between the two either is accepted, and every kind of case must see
+  such completions. The writes pause before each CMD write until none
+  waits on the link, so that the model takes the command ahead of every
+  write that the block can hold. A command that has not ended 256
   cycles (LOCK) or 600 cycles (the others) after its CMD write fails its
   case, and the reads are stopped so that it can end and the run go on.
 - top-perf-events also sends a CfgRd0 of the spare function during each LOCK

@@ -79,6 +79,7 @@ localparam int BIND_REGS[BIND_REG_COUNT] = '{'h00, 'h08, 'h2C, 'h40, 'h44, 'h48,
 bit bind_armed = 0;
 bit bind_reads_on = 0;
 bit bind_writes_on = 0;
+bit bind_writes_paused = 0;
 int bind_gap_mode = 3;
 longint bind_read_due = 0;
 longint bind_write_due = 0;
@@ -97,6 +98,7 @@ int bind_reads_done = 0;
 int bind_writes_sent = 0;
 int bind_writes_done = 0;
 int bind_taken = 0;
+int bind_writes_taken = 0;
 int bind_most_open = 0;
 
 function automatic int bind_open_reads();
@@ -175,7 +177,7 @@ always @(negedge clk) begin
       bind_reg_next = (bind_reg_next + 1) % BIND_REG_COUNT;
       bind_read_due = longint'(cycle) + bind_gap();
     end
-    if (bind_writes_on && longint'(cycle) >= bind_write_due) begin
+    if (bind_writes_on && !bind_writes_paused && longint'(cycle) >= bind_write_due) begin
       bind_send_write();
       bind_write_due = longint'(cycle) + $urandom_range(BIND_WRITE_MAX, BIND_WRITE_MIN);
     end
@@ -207,6 +209,8 @@ end
 // protection up to the CMD write and under the new one for requests taken
 // after the end, and either one in between.
 bit bind_watch = 0;
+bit bind_trace = 0;
+initial bind_trace = $test$plusargs("cfg_bind_trace");
 longint bind_cmd_at = -1;
 longint bind_end_at = -1;
 int bind_old = -1;
@@ -280,6 +284,8 @@ function automatic void bind_completion(input int seg, input bit on_stream);
                   what, cycle, bind_prot_name(protection), bind_prot_name(expected),
                   bind_cmd_at, bind_end_at));
 
+  if (bind_trace)
+    $display("%0d cfg bind completion of %s, %s", cycle, what, bind_prot_name(protection));
   if (write) bind_writes_done++;
   else bind_reads_done++;
   bind_value.delete(tag);
@@ -304,6 +310,8 @@ always @(posedge clk) begin
           if (bind_taken_at.exists(tag) && bind_taken_at[tag] < 0) begin
             bind_taken_at[tag] = longint'(cycle);
             bind_taken++;
+            if (bind_write[tag]) bind_writes_taken++;
+            if (bind_trace) $display("%0d cfg bind request tag %02x taken", cycle, tag);
           end
         end
 
@@ -323,10 +331,15 @@ always @(posedge clk) begin
   end
 
   if (bind_watch && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite
-      && s_apb_paddr == REG_CMD && bind_cmd_at < 0)
+      && s_apb_paddr == REG_CMD && bind_cmd_at < 0) begin
     bind_cmd_at = longint'(cycle);
-  if (bind_watch && bind_cmd_at >= 0 && longint'(cycle) > bind_cmd_at && bind_end_at < 0 && irq)
+    if (bind_trace) $display("%0d cfg bind CMD write %08x", cycle, s_apb_pwdata);
+  end
+  if (bind_watch && bind_cmd_at >= 0 && longint'(cycle) > bind_cmd_at && bind_end_at < 0
+      && irq) begin
     bind_end_at = longint'(cycle);
+    if (bind_trace) $display("%0d cfg bind command end", cycle);
+  end
 end
 
 // ----------------------------------------------------------------------------
@@ -397,7 +410,7 @@ task automatic bind_case(input int kind, input int op, input int stream, input i
   string name, outcome, verdict;
   logic [31:0] status;
   longint stopped_at, ended;
-  int failures_before;
+  int failures_before, waited;
   bit in_time;
 
   result = -1;
@@ -427,6 +440,7 @@ task automatic bind_case(input int kind, input int op, input int stream, input i
   bind_writes_sent = 0;
   bind_writes_done = 0;
   bind_taken = 0;
+  bind_writes_taken = 0;
   bind_most_open = 0;
   bind_watch = 1;
   bind_requests_start(gap_mode, writes);
@@ -435,8 +449,20 @@ task automatic bind_case(input int kind, input int op, input int stream, input i
   bind_rx_beats = 0;
   bind_tx_beats = 0;
 
-  // CMD write, and its end under the requests
+  // CMD write, and its end under the requests. The model must take the
+  // command ahead of every write that the block can hold, so the writes
+  // pause until none waits on the link. The reads go on, since none is held.
+  bind_writes_paused = 1;
+  waited = 0;
+  while (bind_writes_taken != bind_writes_sent && waited < BIND_DRAIN) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(bind_writes_taken == bind_writes_sent,
+        $sformatf("%s: %0d of %0d writes of VF %0d taken at s_rx", name, bind_writes_taken,
+                  bind_writes_sent, BIND_FUNC));
   fw_cmd_issue(op, BIND_FUNC, stream);
+  bind_writes_paused = 0;
   wait (bind_cmd_at >= 0);
   stopped_at = -1;
   do begin
@@ -625,6 +651,8 @@ endtask
 // Function 1 runs on stream 0. Without traffic it is idle, and with traffic
 // it keeps s_rx full of stream completions and m_tx busy with its writes. VF 2
 // is the function under command and gets no requests but those of the host.
+// +cfg_bind_trace prints each request of VF 2 and its completion, for
+// diagnosis only.
 task automatic test_cfg_bind();
   int lock_gaps[$], write_gaps[$], teardown_gaps[$];
   lock_gaps = '{3, 4, 5, 6, 7, 8, BIND_RANDOM_GAP};
@@ -659,6 +687,12 @@ task automatic test_cfg_bind();
              bind_kind_name(kind), bind_cases[kind], bind_failed[kind], bind_late[kind],
              bind_longest[kind], bind_kind_clear[kind], bind_kind_stream[kind],
              bind_kind_aborts[kind]);
+
+  // every kind of case met completions in flight across its command
+  for (int kind = 0; kind < BIND_KINDS; kind++)
+    check(bind_kind_clear[kind] + bind_kind_stream[kind] > 0,
+          $sformatf("%s: no completion of VF %0d left between a CMD write and the end",
+                    bind_kind_name(kind), BIND_FUNC));
   bind_armed = 0;
   check_if_status(BIND_FUNC);
   check_if_status(BIND_RUNNER);

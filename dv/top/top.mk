@@ -322,10 +322,11 @@ TOP_CASES += \
 # ERROR, while the host reads VF 2 every 3 to 8 cycles with up to 16 reads
 # open, with function 1 idle and at full rate in both directions. Every read
 # must be answered once with its data and Successful Completion, and LOCK
-# must end within 32 cycles of the CMD write.
+# must end within 32 cycles of the CMD write. A passing run takes 21,000
+# cycles in the large build and 23,000 in the small one.
 TOP_CASES += \
-    top-cfg-bind:large:119:120000 \
-    top-cfg-bind-small:small:120:120000
+    top-cfg-bind:large:119:100000 \
+    top-cfg-bind-small:small:120:100000
 
 define top_case
 .PHONY: test-$(word 1,$(1))
