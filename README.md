@@ -155,13 +155,13 @@ first path of the layout estimate, which is the path the slack belongs to.
 Synthesis trades spare time for area, so most figures sit just above
 +100 ps.
 
-spk_rx_router, spk_cfg, spk_tdi, spk_msix_err and spk_top were synthesized
-on the final RTL. The RTL of every other unit is the same as when its figure
-was measured. Every unit and the top meet the target. spk_key_store and
-spk_rx_router sit closest to it, at +103 and +106 ps. spk_top's worst path
+spk_rx_router, spk_tx_stream, spk_cfg and spk_top were synthesized on the
+final RTL. The RTL of every other unit is the same as when its figure was
+measured. Every unit and the top meet the target. spk_key_store sits
+closest to it, at +103 ps. spk_top's worst path
 runs from the write pointer of the transmit engine's output FIFO to the
 start flags of the register copy of the queue head that the fence decision
-reads (design review section 5, row 16). `make synth-top` took 941 s on a
+reads (design review section 5, row 16). `make synth-top` took 424 s on a
 loaded machine.
 
 The figures of each unit and of the top are listed below.
@@ -171,17 +171,17 @@ The figures of each unit and of the top are listed below.
 | spk_gcm | +162 | 727,426 | 46 | GHASH schedule line to the GHASH sum | `make synth-spk_gcm` |
 | spk_key_store | +103 | 58,441 | 92 | key load state register to the wide register | `make synth-spk_key_store` |
 | spk_rx_parser | +132 | 9,455 | 0 | receive data input to the malformed flag register | `make synth-spk_rx_parser` |
-| spk_rx_router | +106 | 19,474 | 0 | VF BAR0 input to the locked-field event register of the input stage | `make synth-spk_rx_router` |
+| spk_rx_router | +133 | 19,444 | 0 | receive header input through the first-stage hold to the stage-1 header register | `make synth-spk_rx_router` |
 | spk_rx_stream | +132 | 111,314 | 42 | start flag input to the open tag of the beat decode | `make synth-spk_rx_stream` |
-| spk_tx_stream | +167 | 110,537 | 26 | output FIFO write pointer to the register copy of the queue head | `make synth-spk_tx_stream` |
+| spk_tx_stream | +171 | 110,364 | 26 | output FIFO write pointer to the register copy of the queue head | `make synth-spk_tx_stream` |
 | spk_dma | +133 | 93,314 | 16 | completion verdict tag input to the R FIFO count of the release logic | `make synth-spk_dma` |
 | spk_mmio | +138 | 40,793 | 0 | fence input to the completion assembly register | `make synth-spk_mmio` |
-| spk_cfg | +149 | 15,767 | 1 | write register number through the write filter to the write decision, port to port | `make synth-spk_cfg` |
+| spk_cfg | +127 | 15,811 | 1 | write register number through the write filter to the write decision, port to port | `make synth-spk_cfg` |
 | spk_tdi | +334 | 11,678 | 0 | reset ready input to the fence register | `make synth-spk_tdi` |
 | spk_apb | +629 | 2,339 | 0 | APB address to the key counter register | `make synth-spk_apb` |
 | spk_msix_err | +131 | 99,791 | 12 | MSI-X function input to the data RAM of the table | `make synth-spk_msix_err` |
 | spk_doe | +1,059 | 912 | 8 | firmware address to the read mailbox RAM address | `make synth-spk_doe` |
-| spk_top, large build | +143 | 1,971,071 | 289 | transmit output FIFO write pointer to the start flags of the queue head copy | `make synth-top` |
+| spk_top, large build | +158 | 1,963,327 | 289 | transmit output FIFO write pointer to the start flags of the queue head copy | `make synth-top` |
 
 `make pnr` lays out the designs below with the stock OpenROAD flow at
 2,083 ps and the WC and BC corners, and proves each routed netlist equal to
@@ -209,15 +209,15 @@ glue, 115 cells, is synthesized with every unit and block as a box and
 proved equal to its RTL, and is not laid out. The layout constraints time
 the ports against a virtual copy of the clock that follows the clock tree's
 arrival at the registers, with separate minimum and maximum delays on every
-port. Every layout below was made from an empty build folder on the final
-RTL of its design, on a shared machine that also ran simulations. The two
-GCM layouts were made first by their `make pnr-<layout>` targets at three
-threads, and spk_rx_router, spk_cfg, spk_tdi and spk_msix_err by theirs at
-two threads. `make pnr` with three jobs of two threads then made the other
-layouts, found these up to date, proved the glue equal, ran the gate-level
-checks and passed, and the figures below are from that run. The layout time
-is that of the router's flow alone, and it grows with the load of the
-machine.
+port. Every layout below was first made from an empty build folder, on a
+shared machine that also ran simulations. After the last RTL change, which
+touched only spk_rx_router, spk_tx_stream and spk_cfg and no port, `make pnr`
+was run again in that folder with its default jobs. It synthesized those
+three units and the glue again, laid out and proved the three units, found
+every other layout up to date with its unchanged RTL, ran the gate-level
+checks and passed. The figures below are from the latest run of each
+layout. The layout time is that of the router's flow alone, and it grows
+with the load of the machine.
 
 The layouts and their figures are listed below.
 
@@ -228,12 +228,12 @@ The layouts and their figures are listed below.
 | spk_gcm, small build, receive | 702,163 (162,039) | 46 | 82,622 in a 145,777 core (56.7%) | yes, 0 | +111.6 / +29.8 | +514.2 / +6.8 | equal, unit by unit | 4,003 s | `make pnr-gcm_rx` |
 | spk_key_store, small build | 104,364 (43,751) | 138 | 20,775 in a 80,094 core (25.9%) | yes, 0 | +156.7 / +57.4 | +562.7 / +4.2 | equal | 897 s | `make pnr-key_store_small` |
 | spk_rx_parser, small build | 12,248 (7,045) | 0 | 1,343 in a 2,986 core (45.0%) | yes, 0 | +473.8 / +36.6 | +1,004.9 / +16.8 | equal | 125 s | `make pnr-rx_parser` |
-| spk_rx_router, small build | 24,604 (14,797) | 0 | 2,780 in a 5,847 core (47.5%) | yes, 0 | +160.9 / +39.3 | +659.8 / +19.0 | equal | 443 s | `make pnr-rx_router` |
+| spk_rx_router, small build | 23,226 (13,405) | 0 | 2,689 in a 5,843 core (46.0%) | yes, 0 | +235.7 / +33.8 | +696.6 / +18.6 | equal | 182 s | `make pnr-rx_router` |
 | spk_rx_stream, small build | 171,162 (86,343) | 31 | 25,139 in a 166,506 core (15.1%) | yes, 0 | +157.8 / +27.2 | +615.6 / +6.2 | equal | 1,221 s | `make pnr-rx_stream` |
-| spk_tx_stream, small build | 169,693 (82,940) | 14 | 27,778 in a 79,335 core (35.0%) | yes, 0 | +31.3 / +26.2 | +530.0 / +14.8 | equal | 1,158 s | `make pnr-tx_stream` |
+| spk_tx_stream, small build | 163,802 (77,074) | 14 | 27,196 in a 79,517 core (34.2%) | yes, 0 | +94.6 / +17.6 | +573.1 / +14.9 | equal | 727 s | `make pnr-tx_stream` |
 | spk_dma, small build | 69,157 (35,983) | 20 | 14,427 in a 44,478 core (32.4%) | yes, 0 | +130.9 / +24.4 | +602.5 / +16.2 | equal | 490 s | `make pnr-dma` |
 | spk_mmio, small build | 77,348 (36,822) | 0 | 9,294 in a 23,387 core (39.7%) | yes, 0 | +209.6 / +37.4 | +658.8 / +13.4 | equal | 467 s | `make pnr-mmio` |
-| spk_cfg, small build | 11,174 (4,829) | 1 | 2,792 in a 9,364 core (29.8%) | yes, 0 | +330.8 / +82.5 | +724.2 / +15.0 | equal | 228 s | `make pnr-cfg` |
+| spk_cfg, small build | 11,491 (5,122) | 1 | 2,829 in a 9,364 core (30.2%) | yes, 0 | +246.6 / +76.5 | +684.7 / +16.7 | equal | 121 s | `make pnr-cfg` |
 | spk_tdi, small build | 4,111 (1,397) | 0 | 452 in a 1,280 core (35.3%) | yes, 0 | +678.1 / +31.4 | +927.0 / +19.2 | equal | 184 s | `make pnr-tdi` |
 | spk_apb, small build | 4,503 (2,658) | 0 | 487 in a 1,024 core (47.6%) | yes, 0 | +759.4 / +31.7 | +961.2 / +18.6 | equal | 91 s | `make pnr-apb` |
 | spk_msix_err, small build | 48,295 (20,106) | 3 | 6,821 in a 20,262 core (33.7%) | yes, 0 | +537.9 / +40.0 | +827.4 / +16.0 | equal | 987 s | `make pnr-msix_err` |
@@ -245,7 +245,7 @@ values, with the platform's cell models and the RAM macro models.
 
 | Check | Netlist | Result | Measured by |
 |---|---|---|---|
-| top-stream-small sequence, seed 14 | glue of the small top (115 cells) with the netlists of the 11 units, GCMs and key store as RTL | 6,974 checks passed, 0 failed, in 3,549 cycles | `make test-top-stream-gate` |
+| top-stream-small sequence, seed 14 | glue of the small top (115 cells) with the netlists of the 11 units, GCMs and key store as RTL | 6,412 checks passed, 0 failed, in 3,485 cycles | `make test-top-stream-gate` |
 | Reset from unknown register values, then 200 idle cycles | glue with the netlists of the 11 units, both GCMs and the small key store | every control output known | `make test-top-reset-gate` |
 
 `make formal` gave the results below. Each proof runs at two functions, two
