@@ -1776,7 +1776,9 @@ A firmware command and a TLP of that function in the same cycle
    the same cycle is handled under the old state. At the ports, a TLP whose
    header beat is accepted after CMD_STATUS busy has fallen sees the new state,
    one whose last beat was accepted before the CMD write sees the old state,
-   and for a TLP in between the outcome is free.
+   and for a TLP in between the outcome is free. The protection of the
+   completion of a configuration request is the exception, and the entry on
+   configuration reads below gives it.
 
 A key-set switch and the tail of an old-key TLP in one beat
    Each TLP keeps the key set named when its counter was assigned. On

@@ -111,7 +111,7 @@ unless the small build is named.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Unit tests, both builds | every unit test passes | all pass | `make test` |
-| Top-level tests | 125 top-level test targets, both builds and both simulators; all pass except the receive idle result of test-top-perf-posted, listed under known issues | all pass | `make test` |
+| Top-level tests | 127 top-level test targets, both builds and both simulators; all pass except the receive idle result of test-top-perf-posted, listed under known issues | all pass | `make test` |
 | GCM datapath, 256-byte messages back to back | one message every 5.00 cycles, no bubble | every 5 cycles | `make test-gcm` |
 | GCM datapath latency, input beat to output beat | 15 cycles | | `make test-gcm` |
 | Transmit idle beats, 20,000 256-byte posted writes on 16 streams | 0.00% of 100,000 beats | at most 5% | `make test-top-perf-posted` |
@@ -474,6 +474,12 @@ Weaknesses found by tests, probes or reading the design:
   writes of their own function keep it busy (section 6.2), so such requests
   at a period shorter than their round trip plus 4 cycles delay the command
   without bound. Configuration reads of the function never delay it.
+- The reference model accepts the new protection for the completion of a
+  configuration read sent before LOCK, STOP or UNLOCK only once it has
+  recorded the command's end, which it does when the testbench reads
+  CMD_STATUS a few cycles after the block ends the command. A completion
+  that left on the new binding in those cycles would be flagged wrongly. No
+  run has shown it.
 - An `s_msix` request of the function taken in the decision cycle of LOCK,
   STOP or UNLOCK, a DOE interrupt of the PF raised in it, or a register reset
   that becomes due in the cycle before it, spoils the decision after the
