@@ -256,11 +256,12 @@ how many TLPs they owed.
 A completion of a configuration request carries its data and status whatever
 happens to the binding of its function, and is never a CA completion. It
 leaves under the binding that the model had when the request was decided.
-When that binding changes afterwards, or while a command that changes it
-is running (LOCK, STOP or UNLOCK waiting, STREAM_OFF until CMD_STATUS shows
-its end), the completion may also leave clear. A configuration read may in
-that case also leave under the new binding, because the model cannot tell
-whether the configuration space served it before or after the change.
+When that binding changes afterwards, or a command that changes it is
+running as the request is decided or as the completion leaves (LOCK, STOP
+or UNLOCK waiting, STREAM_OFF until CMD_STATUS shows its end), the
+completion may also leave clear. A configuration read may in that case also
+leave under the new binding, because the model cannot tell whether the
+configuration space served it before or after the change.
 
 A request of a function that arrives between the CMD write of its LOCK,
 STOP or UNLOCK and the end of that command may be taken before the router

@@ -1849,6 +1849,21 @@ def failed_pf_on_stream():
 
 
 @case
+def config_read_before_the_command_ends_in_the_design():
+    # A read taken before the CMD write of LOCK may be served after the block
+    # has ended LOCK, before the testbench has seen the end
+    env, bridge = racing_pf()
+    ident, _ = env.submit(env.cfg_read(0, 0))
+    env.rx_done(ident, 5)
+    cpl = env.sent[ident]["disp"].completion
+    env.now = 10
+    bridge._cmd(["2", "0", "0", "0"])
+    env.tx_tlp(leaving(env, cpl, 1), 20)
+    assert env.failed == 0 and env.ep.wait_cmd is not None
+    assert bridge._cmd_done(["0"]) == "0" and env.failed == 0
+
+
+@case
 def config_completion_keeps_its_data():
     # STREAM_OFF ends the binding of the PF in ERROR while the completion of
     # its read is queued: it leaves clear or on the stream, never as CA

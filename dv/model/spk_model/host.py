@@ -406,11 +406,17 @@ class Environment:
         if "epoch" not in entry:
             return streams
         f = entry["disp"].func
+        read = tlps.kind(entry["disp"].tlp) == "cfgrd"
         streams |= entry["flux"]
         if self.ep.binding_epoch[f] != entry["epoch"]:
             streams.add(None)
-            if tlps.kind(entry["disp"].tlp) == "cfgrd":
+            if read:
                 streams.add(self.ep.protection(f))
+        # The design may have ended a waiting command before the model sees it
+        if self.ep.wait_cmd is not None and self.ep.wait_cmd[1] == f:
+            streams.add(None)
+            if read:
+                streams.add(self.ep.protection_after_wait(f))
         return streams
 
     def frame_malformed(self, data):
