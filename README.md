@@ -474,12 +474,6 @@ Weaknesses found by tests, probes or reading the design:
   writes of their own function keep it busy (section 6.2), so such requests
   at a period shorter than their round trip plus 4 cycles delay the command
   without bound. Configuration reads of the function never delay it.
-- The reference model accepts the new protection for the completion of a
-  configuration read sent before LOCK, STOP or UNLOCK only once it has
-  recorded the command's end, which it does when the testbench reads
-  CMD_STATUS a few cycles after the block ends the command. A completion
-  that left on the new binding in those cycles would be flagged wrongly. No
-  run has shown it.
 - An `s_msix` request of the function taken in the decision cycle of LOCK,
   STOP or UNLOCK, a DOE interrupt of the PF raised in it, or a register reset
   that becomes due in the cycle before it, spoils the decision after the
