@@ -122,9 +122,11 @@ unless the small build is named.
 | Non-posted drain, 20,226 non-posted TLPs (3,426 MMIO reads of every length and 16,800 configuration writes), the mixed part against a slow MMIO target that keeps the non-posted credits exhausted in 99.1% of its cycles | all 16 header and 16 data credits returned when the traffic drains (small build: 16 and 8) | every credit returned | `make test-top-np-drain`, `make test-top-np-drain-small` |
 | GCM tag after the last output beat, small receive build, two short TLPs ending in one beat | at most 4 cycles, including the seed that drew 5 before the GHASH backlog limit was lowered | at most 4 | `make test-gcm` |
 | `link_reset` inside a burst of seven stream TLPs, at every depth of the receive GCM, then re-keying and traffic on every stream | every TLP after the reset verified and reached AXI, no function left RUN (large: 93 offsets, small: 100) | none lost | `make test-top-link-reset-burst`, `make test-top-link-reset-burst-small` |
-| Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each, with a CfgRd0 of the locked function at a different cycle of each lock and unlock | 0 cycles for each key-set switch, and for lock and unlock 0 on `m_tx` and at most 2 on `s_rx` beyond the read's own cost of 1 (3 in all) | at most 2 | `make test-top-perf-events` |
-| Stall of LOCK and UNLOCK of a VF with a CfgRd0 of that VF taken at each cycle from the CMD write to past the command's end, under stream completions in every cycle, beyond the read's own cost with no command | LOCK 2 and UNLOCK 2 cycles at most (small build: 2 and 1) | at most 2 | `make test-top-hold-stall`, `make test-top-hold-stall-small` |
+| Stall per key-set switch, lock and unlock under full traffic in both directions, 8 of each, with a CfgRd0 of the locked function at a different cycle of each lock and unlock | 0 cycles for each key-set switch, and for lock and unlock 0 on `m_tx` and 0 on `s_rx` beyond the read's own cost of 1 | at most 2 | `make test-top-perf-events` |
+| Stall of LOCK and UNLOCK of a VF with a CfgRd0 of that VF taken at each cycle from the CMD write to past the command's end, under stream completions in every cycle, beyond the read's own cost with no command | 0 cycles for LOCK and UNLOCK in both builds, since a configuration read is never held | at most 2 | `make test-top-hold-stall`, `make test-top-hold-stall-small` |
 | Stall of LOCK, STOP, UNLOCK from CONFIG_LOCKED and UNLOCK from ERROR with a CfgRd, an allowed and a locked-field CfgWr, an MRd or an MWr of the function at each offset, alone, in pairs and behind a CfgRd of another VF, beyond the same requests with no command | 2 cycles at most for every command, both builds | at most 2 | `make test-top-hold-sweep`, `make test-top-hold-sweep-small` |
+| Stall and end of LOCK, STOP, UNLOCK from CONFIG_LOCKED and UNLOCK from ERROR of a VF that the host reads steadily under stream completions in every cycle: one CfgRd0 at 2 below to 2 above its round trip, two back to back or one of VF 3 then one of VF 2 every 39 to 41 cycles, and reads after gaps of 4 to 8 cycles, the CMD write at 5 phases of each period | stall 0 beyond the same reads with no command; LOCK ends within 14 cycles of the CMD write, STOP and UNLOCK from CONFIG_LOCKED within 37 (5 after the scrub ends), UNLOCK from ERROR within 6; both builds | stall at most 2, LOCK within 32 | `make test-top-hold-steady`, `make test-top-hold-steady-small` |
+| LOCK, UNLOCK, STOP, and STREAM_OFF with the VF in ERROR, while the host reads the VF every 3 to 8 cycles with up to 16 open, with another function idle or at full rate | LOCK ends within 14 cycles of the CMD write and the others within 74; every read answered once with its data and Successful Completion, none as CA; both builds | LOCK within 32 | `make test-top-cfg-bind`, `make test-top-cfg-bind-small` |
 | Receive release, stream posted writes of every size from 4 to 256 bytes, stream MMIO reads of 4 to 256 bytes and completions of one to four beats, every start | at most 24 cycles: 288 of 292 cases in 23, and 4 in 24 (a 64-byte completion that starts in segment 1) | at most 24 | `make test-top-rx-latency` |
 | Receive release, small build, the same cases with completions of one to eight beats | 23 cycles in all 194 cases | at most 24 | `make test-top-rx-latency-small` |
 | Transmit, last W beat to first TLP beat | within 30 cycles on every write the test times | at most 30 | `make test-top-dma-clear` |
