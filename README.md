@@ -137,9 +137,9 @@ unless the small build is named.
 | Locked-field write, last beat to ERROR event | 3 cycles | | `make test-rx_router` |
 | Key load, handshake to key valid | 58 cycles | at most 200 | `make test-key_store` |
 | DMA release, last verdict to first R beat | 1 cycle | | `make test-dma` |
-| Line and branch coverage, total | 99.4% of lines (1,227 of 1,234), 99.4% of branches (2,279 of 2,292), failing runs writing no coverage | at least 90% each | `make coverage` |
+| Line and branch coverage, total | 99.4% of lines (1,231 of 1,238), 99.4% of branches (2,287 of 2,300), failing runs writing no coverage | at least 90% each | `make coverage` |
 | Cover points of the test plan | 150 of 150 hit, none waived | every point hit | `make coverage` |
-| `make ci` wall time, clean clone, 8 cores | 3,451 s (57.5 minutes) with other top-level simulator builds and runs sharing the machine at times, the top-level coverage builds taking 1,820 and 1,827 s of it; 1,099 s on an idle machine for release 1.0, not rerun idle | 30 minutes | `.ci/run` |
+| `make ci` wall time, clean clone, 8 cores | 4,984 s (83 minutes), the mutants and proofs running beside the tests on an otherwise idle machine, the top-level coverage builds taking 2,695 and 2,665 s of it; 1,099 s for release 1.0 | 30 minutes | `.ci/run` |
 | Top-level simulator build, large build without coverage | 9 minutes 22 seconds and 3.0 GB at most, on a loaded machine, where the build of the previous release took 24 minutes and 8.2 GB, since each group of tests compiles as a function of its own | | `make build/top/large/Vtb` |
 | Mutants | 30 rows: 29 killed, 1 waived (row 37, which hangs in zero simulated time) | at most 2 waived | `make mutants` |
 | Protocol models | both pass (1.0 and 1.8 million states), not rerun | | `make model` |
@@ -260,11 +260,11 @@ beside the tests on a loaded machine.
 
 | Property | Result | Depth |
 |---|---|---|
-| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 93 s | unbounded |
-| No TLP of a bound function leaves unencrypted | pass, 368 s | 18 |
-| No byte of a TLP that failed its tag reaches AXI | pass, 247 s | 12 |
-| No key and counter pair transmits twice | pass, 190 s | unbounded (k-induction) |
-| Every read tag retires exactly once | pass, 48 s | unbounded |
+| A locked field never changes while its interface is CONFIG_LOCKED or RUN | pass, 24 s | unbounded |
+| No TLP of a bound function leaves unencrypted | pass, 214 s | 18 |
+| No byte of a TLP that failed its tag reaches AXI | pass, 110 s | 12 |
+| No key and counter pair transmits twice | pass, 56 s | unbounded (k-induction) |
+| Every read tag retires exactly once | pass, 15 s | unbounded |
 
 ## Known issues
 
@@ -320,10 +320,11 @@ Missed targets:
   each corner. The unit layouts of `make pnr` time each unit's ports against
   a fifth of the period on each side, so the paths between units and the
   101 cells of the top's glue are not timed in a layout.
-- `make ci` wall time: 57.5 minutes in the only clean run on this RTL,
-  against the aim of 30, with other top-level simulator builds and runs
-  sharing the machine at times. The two top-level coverage builds took about
-  30 minutes of it. No run on an idle machine has been made on this RTL.
+- `make ci` wall time: 83 minutes in the clean run on this RTL, against the
+  aim of 30, with no other job on the machine. The two top-level coverage
+  builds took about 45 minutes of it, while the mutants' builds shared the
+  cores, and top-hold-sweep (21 minutes in the coverage build) is the
+  longest test after them (1,232 s).
 
 Weaknesses found by tests, probes or reading the design:
 
