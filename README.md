@@ -256,7 +256,7 @@ MSI-X unit's two transmit sources are held idle in the transmit proofs. The
 proofs of counter-once and tag-retire close by induction with strengthening
 invariants of the counter table and of the tag table asserted in their
 harnesses. Times are from the `make ci` run above, where the proofs ran
-beside the tests on a loaded machine.
+beside the tests and the mutants.
 
 | Property | Result | Depth |
 |---|---|---|
